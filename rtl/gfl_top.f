@@ -1,0 +1,15 @@
++incdir+rtl/include
+rtl/gfl_reset_sync.v
+rtl/gfl_ram_1rw.v
+rtl/gfl_ram_1r1w.v
+rtl/gfl_fifo.v
+rtl/gfl_regs.v
+rtl/gfl_link_ctrl.v
+rtl/gfl_spray.v
+rtl/gfl_replay.v
+rtl/gfl_fec_enc.v
+rtl/gfl_align.v
+rtl/gfl_rs_dec.v
+rtl/gfl_rx_extract.v
+rtl/gfl_reseq.v
+rtl/gfl_top.v
