@@ -1,0 +1,54 @@
+# Grudziadz-FLL build and test entry points
+
+SHELL := /bin/bash
+BUILD ?= build
+JOBS ?= $(shell nproc)
+VERILATOR ?= verilator
+PYTHON ?= python3
+
+# Verilator settings shared by every testbench
+VFLAGS := --binary --timing --assert -O2 -Wno-fatal --x-initial unique --x-assign unique \
+	-Wno-UNUSEDPARAM -Wno-UNOPTFLAT -CFLAGS -O1 +incdir+rtl/include
+VRUN := +verilator+rand+reset+2
+
+# Each area adds its test names to TESTS and its own rules
+TESTS :=
+LINT_BUILDS := rtl/gfl_top.f
+
+-include $(sort $(wildcard dv/*/tests.mk))
+-include model/model.mk
+-include syn/synth.mk
+
+.PHONY: all lint test elab model clean $(TESTS)
+
+all: lint test elab
+
+# LINT
+# UNUSEDPARAM is waived because every module includes the whole set of format
+# constants from gfl_defs.vh and uses only some of them.
+LINT_WAIVERS := -Wno-UNUSEDPARAM
+
+lint:
+	@set -e; for f in $(LINT_BUILDS); do \
+	  top=$$(basename $$f .f); \
+	  echo "lint: verilator -Wall $$f"; \
+	  $(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) -f $$f --top-module $$top; \
+	  echo "lint: slang $$f"; \
+	  slang -Weverything --top $$top -f $$f -q; \
+	done
+
+# TEST
+test:
+	@mkdir -p $(BUILD)/results
+	@rm -f $(BUILD)/results/*
+	-@$(MAKE) -k -j$(JOBS) --no-print-directory $(TESTS)
+	@scripts/summary.sh $(BUILD)/results $(TESTS)
+
+# ELABORATION CHECK
+elab:
+	@mkdir -p $(BUILD)/elab
+	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/yosys.log -s scripts/elab.ys
+	@scripts/elab_check.sh $(BUILD)/elab/yosys.log
+
+clean:
+	rm -rf $(BUILD)

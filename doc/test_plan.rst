@@ -1,0 +1,344 @@
+Test plan
+=========
+
+We verify the block at two levels. The decoder, the encoder and the aligner
+have testbenches of their own, and everything else is checked at the top
+level, where two instances run back to back through lane models. Expected
+values come from galois, from zlib's crc32 and from a transaction-level
+reference model written from the Interface specification, never from the
+RTL. The rules and numbers the tests check are those of the Interface
+specification and are not repeated here.
+
+Every test runs under make test from a fixed seed (+seed), from random initial
+state, with assertions on. It passes when it prints a line starting with
+TEST PASSED and its log holds no %Error, %Fatal or assertion failure within the
+time-out. A measurement that cannot be made fails the test. The protocol
+model runs under make model, outside CI.
+
+Testbench
+---------
+
+The top-level testbench (tb_top) has one clock and two gfl_top instances, A
+and B, with eight lanes each and a reset of their own. Each TX lane of one
+instance feeds the same RX lane of the other through a lane model. The parts
+are these:
+
+* A lane model per direction and lane strobes the TX port at the lane's rate
+  (PAM4 92.2%, NRZ 46.1% of cycles), takes every beat, and delivers the bit
+  stream to the far RX after a delay per direction plus a skew per lane of up
+  to 48 beats, regrouped at a bit offset, with its own valid pattern. It
+  injects random and burst symbol errors, makes chosen codewords
+  uncorrectable, drops and restores a lane, and keeps a record of every
+  codeword it corrupted, by lane and codeword count.
+* A reference lane decoder per TX lane decodes every beat the PHY took
+  independently of the RTL. It checks marker places and contents, parity with
+  a C RS codec, the lane field and its count, every CRC with zlib and every
+  slot-valid bit against the flit type, and it records every flit with its
+  lane, slot, type, number or mark, ack, replay flag, epoch and cycle. Any
+  format error fails the test.
+* An AXI4-Stream driver per TX client sends beats with random gaps and
+  slot-valid 11, 01, 10 and 00. Every payload carries its source, a running
+  index and a checksum. A monitor per RX client applies random or long
+  backpressure and records each delivery.
+* The scoreboard checks the delivery guarantee of the Interface
+  specification (Link protocol), including the allowed losses at a
+  re-initialization and the RX beat held across one.
+* The reference model takes the decoded flits and the lane models' error
+  records and predicts the numbers the far RX must find lost, the replays, and
+  the counters. At the end of a test the testbench reads every counter over
+  APB and compares it with the prediction.
+* Bound checkers hold the assertions of every unit, and gfl_top_checker holds
+  those of the client and APB ports.
+
+The C codec is itself checked against galois vectors (ref_codec_selftest), and
+the lane decoder against a stream built in SystemVerilog with planted faults
+(ref_lane_decoder_selftest). Vector files are written by scripts in scripts/
+with galois or zlib and committed under dv/tests/cases/.
+
+Counters whose value the traffic fixes are compared exactly. These are
+CNT_TX_FLITS, CNT_RX_FLITS, and per lane LANE_CNT_UNCORR and
+LANE_CNT_CORRECTED, since the lane model knows every error it injected and
+puts at most 15 into a codeword it means to be correctable. Counters that
+depend on timing (LANE_CNT_CODEWORDS, CNT_NAK_TX, CNT_REPLAY_FLITS,
+CNT_GOBACK, CNT_DUP) are checked against bounds from the model, and the NAK
+and replay counters must be zero in runs without lost codewords.
+
+Unless a row says otherwise, a top-level test programs MARKER_IVL to 16 at
+both ends (a full hunt at 1024 would take about 6 M cycles), uses bit offsets
+near zero, PAM4 on every lane, random skew up to 48 beats, no injected errors
+and random backpressure at both RX clients.
+
+Top-level tests
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 5 40 33
+
+   * - Test
+     - Rel.
+     - Setup
+     - Checks
+   * - top_traffic_pam4x8
+     - 1
+     - both directions loaded on eight PAM4 lanes
+     - every flit delivered once, in order, intact, zero NAKs and replays
+   * - top_slot_positions
+     - 1
+     - lone flits timed into each of the five slots of every lane, then
+       random mixes of DATA and NULL
+     - every slot-valid bit, zero format errors
+   * - top_no_nak_under_load
+     - 1
+     - both directions loaded, STATUS_PERIOD short, skew up to 48 beats
+     - CNT_NAK_TX, CNT_REPLAY_FLITS and CNT_GOBACK zero at both ends
+   * - top_ctrl_ahead_of_data
+     - 1
+     - one lane, a STATUS queued just ahead of a burst of data
+     - no loss declared, zero NAKs
+   * - top_random_errors
+     - 1
+     - random symbol errors up to 15 per codeword and scattered uncorrectable
+       codewords on every lane
+     - every lost flit recovered, lane counters equal the lane models' records
+   * - top_seq_wrap_replay
+     - 1
+     - more than 4096 flits, an uncorrectable codeword placed so the replay
+       runs from 4095 to 0
+     - delivery across the wrap, replayed numbers as the model predicts
+   * - top_uncorr_oldest
+     - 1
+     - an uncorrectable codeword on the only lane holding flit O
+     - O recovered, delivery complete
+   * - top_nak_lost
+     - 1
+     - the codeword carrying a NAK made uncorrectable
+     - recovery by a repeated NAK or the ack timeout, delivery complete
+   * - top_marker_boundary
+     - 1
+     - bit offsets that put every marker across two PMA beats, invalid cycles
+       inside the marker
+     - lock at the expected offset, traffic as in top_traffic_pam4x8
+   * - top_rst_n_traffic
+     - 1
+     - rst_n of A under full load at 48 beats of skew
+     - no payload from before the reset delivered after it, an APB access in
+       the first cycle after the reset ends, a client beat offered from then
+       and taken when tready rises
+   * - top_link_soft_reset
+     - 1
+     - link soft reset of A under full load
+     - as top_rst_n_traffic, and A's epoch incremented
+   * - top_lane_soft_reset
+     - 1
+     - LANE_RST of one lane of A under full load
+     - the lane relocks and carries data again, losses recovered, APB access
+       and client beat as in top_rst_n_traffic
+   * - top_rst_equal_epoch
+     - 1
+     - rst_n of A while its epoch and B's stored peer epoch are both 0
+     - B re-initializes, the link comes back, delivery guarantee
+   * - top_init_lost
+     - 1
+     - codewords carrying INIT made uncorrectable and lanes skewed during
+       bring-up
+     - both sides UP within a bound, no deadlock
+   * - top_soft_reset_wrap
+     - 1
+     - four link soft resets of A in quick succession
+     - the link comes back in one session, nothing from an old session
+       delivered
+   * - top_rx_hold_reinit
+     - 1
+     - B's RX client holds tready low with a beat offered while A
+       re-initializes
+     - the beat stays valid and unchanged until taken
+   * - top_holdoff_alias
+     - 1
+     - S and S+1024 lost within one holdoff period
+     - exactly one replay of each
+   * - top_lane_removal
+     - 2
+     - a lane taken out of data and then disabled under traffic, with random
+       errors on the other lanes
+     - losses found by marks, CNT_ACK_TIMEOUT zero
+   * - top_one_lane_relock
+     - 1
+     - one lane, dropped by the lane model while it carries only NULL
+       codewords, traffic resuming as it relocks
+     - zero NAKs
+   * - top_backpressure_long
+     - 1
+     - B's RX client stalls for long stretches
+     - A's tready falls when the window fills, nothing lost
+   * - top_latency
+     - 1
+     - see Measured targets
+     - at most 150 cycles, figure with correction reported
+   * - top_goodput
+     - 2
+     - see Measured targets
+     - measurements present, target compared and reported
+   * - top_goodput_mix
+     - 3
+     - see Measured targets
+     - within 2% of the summed lane capacity in every configuration
+   * - top_apb_regs
+     - 1
+     - APB accesses to every offset
+     - reset values, access types, pslverr, unused bits, W1C with a
+       simultaneous event, counter clear with a simultaneous increment,
+       irq, pready low through reset
+
+The release column gives the release whose feature or target the test
+proves.
+
+Unit tests
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Tests
+     - Contents
+   * - rs_dec_*
+     - galois vectors with 0 to 15 symbol errors (parity included), bursts,
+       16 to 30 and more errors, all-zero and all-one messages, driven back to
+       back, with random gaps, a correcting codeword followed by clean ones,
+       and a codeword cut by a new start. Every beat, verdict, corrected count
+       and lane field is compared, and the clean and correcting latencies are
+       printed.
+   * - fec_enc_*
+     - galois codewords compared beat by beat under strobes on every cycle, at
+       92% and 46% and at random, markers every Nth codeword, lane enable,
+       disable and soft reset.
+   * - align_*
+     - every one of the 160 offsets at a short marker interval, a marker across
+       a beat boundary with an invalid cycle inside, 8 and 9 marker bit
+       errors, lock and loss hysteresis, count discontinuity, no-beat timeout,
+       uncorrectable run, and one lock at 1024 from an offset near zero.
+   * - ref_codec_selftest
+     - the C codec against galois vectors and the CRC against zlib.
+   * - ref_lane_decoder_selftest
+     - the lane decoder on a clean stream and on planted faults (parity, CRC,
+       slot-valid, count skip, misplaced marker).
+
+Cover points
+------------
+
+Cover points are written as cover properties or covergroups in the checkers
+and the testbench. Each must be hit by at least one test of the suite.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover point
+     - Event
+   * - tx_tuser
+     - TX beats with slot-valid 11, 01, 10 and 00
+   * - rx_tuser
+     - RX beats with tuser 01 and 11
+   * - slot_type
+     - every flit type in every slot position of every lane
+   * - window_full
+     - tready low with the link UP because the window is full
+   * - seq_wrap
+     - N, O and E each wrapping from 4095 to 0
+   * - goback_cause
+     - go-back started by a NAK, by the ack timeout, and restarted while
+       running
+   * - holdoff_skip
+     - a NAK ignored because every number it reports is in holdoff
+   * - nak_repeat
+     - a number NAKed a second time
+   * - rx_drop_kind
+     - a duplicate, a window error, a stale flit, a not-UP drop and a CRC
+       error
+   * - ack_error
+     - a peer ack past N-1
+   * - link_state
+     - INIT to UP, and UP left through each cause (link soft reset, new peer
+       epoch, missing echo after the guard time, link-down timeout)
+   * - epoch_value
+     - every epoch value, and a wrap from 3 to 0
+   * - init_answer
+     - an UP side answering an INIT, and an answer waiting for the rate limit
+   * - lock_loss_cause
+     - lock lost through bad markers, an uncorrectable run, the no-beat
+       timeout and a count discontinuity
+   * - corrected_count
+     - codewords with 0 to 15 corrected symbols, and uncorrectable ones
+   * - marker_straddle
+     - a marker across two PMA beats with an invalid cycle inside
+   * - reset_under_traffic
+     - rst_n, link soft reset and lane soft reset with flits in flight
+   * - rx_hold
+     - an RX beat held across a re-initialization
+   * - meet_ack_nak
+     - an ack and a NAK for the same number in one cycle
+   * - meet_two_acks
+     - two peer acks in one cycle
+   * - meet_replay_bank
+     - a replay read and a new flit write in one bank in one cycle
+   * - meet_reseq_bank
+     - a resequencer write and a release read in one bank in one cycle
+   * - meet_counter_clear
+     - a counter write in a cycle where the counter increments
+   * - meet_w1c
+     - a W1C write in the cycle its event sets the same bit
+
+Measured targets
+----------------
+
+Every measurement is printed as a line MEASURE name value unit, and a test
+whose measurement line is missing fails.
+
+Latency
+~~~~~~~
+
+Latency is counted from the cycle a flit is accepted at A's TX client to the
+cycle it is accepted at B's RX client, with B's tready held high. We run eight
+lanes, zero skew, no lane delay and no errors. Lone flits are timed into each
+of the five slot positions on every lane, first at PAM4 and then at NRZ, and
+the maximum over positions at each rate is compared with the 150-cycle target.
+A second pass sends one full codeword on every lane at once (40 flits), so
+that the flits of all lanes meet at the merge, and its maximum is compared with
+the same target. A third pass puts 1 to 15 symbol errors into every codeword,
+and its maximum is reported beside the target, not checked against it.
+
+Goodput, complete loop
+~~~~~~~~~~~~~~~~~~~~~~
+
+The requirements' round trip is read as the complete flit loop, which runs from
+the acceptance of a first transmission at A's TX client to the cycle A's oldest
+unacknowledged number (rb_oldest) passes it. The loop is averaged over flits
+that were not replayed. top_goodput runs eight PAM4 lanes with both directions
+fully loaded, RX clients always ready and random symbol errors that make about
+one codeword in 200 uncorrectable on every lane. The lane delay is chosen so
+that the measured loop is 360 cycles (1 us) under these error conditions, and
+an error-free run at the same lane delay gives the reference figure. Goodput is
+the number of flits delivered per cycle at B's RX client over a window that
+starts once the link is UP and the replay window has filled once. The target is
+98% of the error-free figure. The test prints the loop, the lane delay, both
+goodputs and their ratio.
+
+Goodput, lane delay
+~~~~~~~~~~~~~~~~~~~
+
+The same test also runs with the round trip read as lane delay alone, at 1 us
+and 2 us (180 and 360 cycles each way), and prints goodput for each beside the
+window bound min(C, W / L), where C is the summed lane capacity below, W the
+window and L the measured loop in cycles. These figures are reported, not
+checked against 98%.
+
+Goodput against lane capacity
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+top_goodput_mix runs 1, 2, 4 and 8 lanes, each with all PAM4, all NRZ and an
+even mix, with random skew up to 48 beats, no errors and full load in both
+directions. The summed lane capacity in flits per cycle is
+C = sum of 5 r / (34 + 1/N) over the lanes, where r is 0.922 for PAM4 and 0.461
+for NRZ and N is MARKER_IVL. Goodput at B's RX client must be at least 98% of
+C in every configuration.
