@@ -61,19 +61,201 @@ module gfl_link_ctrl (
   output wire lc_ev_link_down;
   output wire lc_ev_reinit;
 
-  assign lc_link_up = 0;
-  assign lc_link_state = 0;
-  assign lc_flush = 0;
-  assign lc_epoch = 0;
-  assign lc_peer_epoch = 0;
-  assign lc_peer_epoch_valid = 0;
-  assign lc_init_send = 0;
-  assign lc_init_echo_valid = 0;
-  assign lc_init_echo_epoch = 0;
-  assign lc_init_sender_up = 0;
-  assign lc_status_send = 0;
-  assign lc_ev_link_up = 0;
-  assign lc_ev_link_down = 0;
-  assign lc_ev_reinit = 0;
+  localparam integer FLUSH_W = 2;
+  localparam [FLUSH_W-1:0] FLUSH_LAST = 2'd1;  // two flush cycles after the trigger or the soft reset
+  localparam [GFL_TIMER_W-1:0] TIMER_FULL = {GFL_TIMER_W{1'b1}};
+  localparam [GFL_TIMER_W-1:0] TIMER_ONE = {{(GFL_TIMER_W - 1) {1'b0}}, 1'b1};
+
+  // LINK STATE
+  reg [1:0] state_q;
+  reg link_up_q;
+  reg flush_q;
+  reg [FLUSH_W-1:0] flush_left_q;  // flush cycles still owed after the soft reset ends
+  reg [GFL_EPOCH_W-1:0] epoch_q;
+  reg [GFL_EPOCH_W-1:0] peer_epoch_q;
+  reg peer_valid_q;
+  reg link_rst_q;
+
+  // TIMERS
+  reg [GFL_TIMER_W-1:0] init_timer_q;  // cycles since the last INIT
+  reg [GFL_TIMER_W-1:0] status_timer_q;  // cycles since the last STATUS
+  reg [GFL_TIMER_W-1:0] guard_timer_q;  // cycles since going UP
+  reg guard_done_q;
+  reg [GFL_TIMER_W-1:0] unlocked_timer_q;  // UP cycles with no lane locked
+  reg answer_due_q;
+  reg [GFL_STATUS_MASK_W-1:0] local_locked_q;
+
+  // PULSES
+  reg init_send_q;
+  reg status_send_q;
+  reg ev_link_up_q;
+  reg ev_link_down_q;
+  reg ev_reinit_q;
+
+  wire in_down = (state_q == GFL_LINK_DOWN);
+  wire in_init = (state_q == GFL_LINK_INIT);
+  wire in_up = (state_q == GFL_LINK_UP);
+
+  // INIT RULES
+  // Until the guard time after going UP has passed, an INIT that does not echo
+  // our epoch may be a late copy from a slow lane, so it is answered, not acted on.
+  wire rx_new_epoch = (ex_init_rx_epoch != peer_epoch_q);
+  wire rx_echo_ok = ex_init_rx_echo_valid && (ex_init_rx_echo_epoch == epoch_q);
+  wire init_in_up = in_up && ex_init_rx_valid;
+
+  wire go_up = in_init && ex_init_rx_valid && rx_echo_ok;
+  wire reinit_new_epoch = init_in_up && rx_new_epoch;
+  wire reinit_no_echo = init_in_up && !rx_new_epoch && guard_done_q && !rx_echo_ok;
+  wire answer_init = init_in_up && !rx_new_epoch && !reinit_no_echo && !ex_init_rx_sender_up;
+
+  // RE-INITIALIZATION
+  wire link_rst_rise = cfg_link_rst && !link_rst_q;
+  wire reinit_no_lock = in_up && !al_any_locked && (unlocked_timer_q >= cfg_linkdown_timeout);
+  wire reinit = link_rst_rise || reinit_new_epoch || reinit_no_echo || reinit_no_lock;
+
+  // CONTROL FLIT REQUESTS
+  wire init_due = (init_timer_q >= cfg_init_period);
+  wire answer_wanted = answer_due_q || answer_init;
+  wire init_send = !reinit && init_due && (in_init || (in_up && answer_wanted));
+
+  wire status_due = (status_timer_q >= cfg_status_period);
+  wire locked_changed = (ex_local_locked != local_locked_q);
+  wire status_send = !reinit && !in_down && (status_due || locked_changed);
+
+  // STATE MACHINE
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q        <= GFL_LINK_INIT;
+      link_up_q      <= 1'b0;
+      flush_q        <= 1'b0;
+      flush_left_q   <= {FLUSH_W{1'b0}};
+      epoch_q        <= {GFL_EPOCH_W{1'b0}};
+      peer_epoch_q   <= {GFL_EPOCH_W{1'b0}};
+      peer_valid_q   <= 1'b0;
+      ev_link_up_q   <= 1'b0;
+      ev_link_down_q <= 1'b0;
+      ev_reinit_q    <= 1'b0;
+    end else begin
+      ev_link_up_q   <= 1'b0;
+      ev_link_down_q <= 1'b0;
+      ev_reinit_q    <= 1'b0;
+
+      if (reinit) begin
+        state_q        <= GFL_LINK_DOWN;
+        link_up_q      <= 1'b0;
+        flush_q        <= 1'b1;
+        flush_left_q   <= FLUSH_LAST;
+        epoch_q        <= epoch_q + 1'b1;
+        peer_epoch_q   <= {GFL_EPOCH_W{1'b0}};
+        peer_valid_q   <= 1'b0;
+        ev_reinit_q    <= 1'b1;
+        ev_link_down_q <= in_up;
+      end else if (in_down) begin
+        if (cfg_link_rst) begin
+          flush_left_q <= FLUSH_LAST;
+        end else if (flush_left_q != {FLUSH_W{1'b0}}) begin
+          flush_left_q <= flush_left_q - 1'b1;
+        end else begin
+          state_q <= GFL_LINK_INIT;
+          flush_q <= 1'b0;
+        end
+      end else if (in_init) begin
+        if (ex_init_rx_valid) begin
+          peer_epoch_q <= ex_init_rx_epoch;
+          peer_valid_q <= 1'b1;
+        end
+        if (go_up) begin
+          state_q      <= GFL_LINK_UP;
+          link_up_q    <= 1'b1;
+          ev_link_up_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_rst_q <= 1'b0;
+    end else begin
+      link_rst_q <= cfg_link_rst;
+    end
+  end
+
+  // INIT AND STATUS SCHEDULE
+  // Both timers are parked at full scale outside INIT and UP, so the first
+  // cycle of INIT (and of UP for STATUS) sends at once.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_timer_q   <= TIMER_FULL;
+      status_timer_q <= TIMER_FULL;
+      answer_due_q   <= 1'b0;
+      init_send_q    <= 1'b0;
+      status_send_q  <= 1'b0;
+      local_locked_q <= {GFL_STATUS_MASK_W{1'b0}};
+    end else begin
+      init_send_q    <= init_send;
+      status_send_q  <= status_send;
+      local_locked_q <= ex_local_locked;
+      answer_due_q   <= in_up && !reinit && answer_wanted && !init_send;
+
+      if (reinit || in_down) begin
+        init_timer_q <= TIMER_FULL;
+      end else if (init_send) begin
+        init_timer_q <= TIMER_ONE;
+      end else if (init_timer_q != TIMER_FULL) begin
+        init_timer_q <= init_timer_q + 1'b1;
+      end
+
+      if (reinit || in_down || go_up) begin
+        status_timer_q <= TIMER_FULL;
+      end else if (status_send) begin
+        status_timer_q <= TIMER_ONE;
+      end else if (status_timer_q != TIMER_FULL) begin
+        status_timer_q <= status_timer_q + 1'b1;
+      end
+    end
+  end
+
+  // GUARD AND LINK-DOWN TIMERS
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      guard_timer_q    <= {GFL_TIMER_W{1'b0}};
+      guard_done_q     <= 1'b0;
+      unlocked_timer_q <= {GFL_TIMER_W{1'b0}};
+    end else begin
+      if (!in_up || reinit) begin
+        guard_timer_q <= {GFL_TIMER_W{1'b0}};
+        guard_done_q  <= 1'b0;
+      end else if (!guard_done_q) begin
+        if (guard_timer_q >= cfg_init_guard) begin
+          guard_done_q <= 1'b1;
+        end else begin
+          guard_timer_q <= guard_timer_q + 1'b1;
+        end
+      end
+
+      if (!in_up || reinit || al_any_locked) begin
+        unlocked_timer_q <= {GFL_TIMER_W{1'b0}};
+      end else begin
+        unlocked_timer_q <= unlocked_timer_q + 1'b1;
+      end
+    end
+  end
+
+  // OUTPUTS
+  assign lc_link_up          = link_up_q;
+  assign lc_link_state       = state_q;
+  assign lc_flush            = flush_q;
+  assign lc_epoch            = epoch_q;
+  assign lc_peer_epoch       = peer_epoch_q;
+  assign lc_peer_epoch_valid = peer_valid_q;
+  assign lc_init_send        = init_send_q;
+  assign lc_init_echo_valid  = peer_valid_q;
+  assign lc_init_echo_epoch  = peer_epoch_q;
+  assign lc_init_sender_up   = link_up_q;
+  assign lc_status_send      = status_send_q;
+  assign lc_ev_link_up       = ev_link_up_q;
+  assign lc_ev_link_down     = ev_link_down_q;
+  assign lc_ev_reinit        = ev_reinit_q;
 
 endmodule

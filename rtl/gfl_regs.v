@@ -73,7 +73,10 @@ module gfl_regs #(
   input wire psel;
   input wire penable;
   input wire pwrite;
+  // Word accesses only, so the byte address bits are ignored
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [12-1:0] paddr;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [32-1:0] pwdata;
   output wire [32-1:0] prdata;
   output wire pready;
@@ -130,29 +133,421 @@ module gfl_regs #(
   input wire [2-1:0] ev_dup;
   input wire [2-1:0] ev_seq_err;
 
-  assign prdata = 0;
-  assign pready = 0;
-  assign pslverr = 0;
-  assign irq = 0;
-  assign cfg_lane_tx_en = 0;
-  assign cfg_lane_data_en = 0;
-  assign cfg_lane_rate = 0;
-  assign cfg_lane_rst = 0;
-  assign cfg_link_rst = 0;
-  assign cfg_window = 0;
-  assign cfg_marker_ivl = 0;
-  assign cfg_lock_good = 0;
-  assign cfg_loss_bad = 0;
-  assign cfg_loss_uncorr = 0;
-  assign cfg_nobeat_timeout = 0;
-  assign cfg_nak_period = 0;
-  assign cfg_holdoff_period = 0;
-  assign cfg_ack_timeout = 0;
-  assign cfg_status_period = 0;
-  assign cfg_init_period = 0;
-  assign cfg_linkdown_timeout = 0;
-  assign cfg_init_guard = 0;
-  assign cfg_health_window = 0;
-  assign cfg_health_uncorr = 0;
+  localparam integer CNT_W = GFL_COUNTER_W;
+  localparam integer ADDR_W = GFL_APB_ADDR_W;
+  localparam integer DATA_W = GFL_APB_DATA_W;
+  localparam integer LINK_CNT_NUM = 15;
+  localparam integer LINK_INC_W = 11;
+  localparam integer LANE_CNT_FIELDS = 4;
+  localparam integer LANE_CNT_NUM = NUM_LANES * LANE_CNT_FIELDS;
+  localparam integer LANE_INC_W = 5;
+  localparam integer MARKER_W = GFL_MARKER_IVL_W;
+  localparam integer MARKER_COUNT_W = 4;  // LOCK_GOOD and LOSS_BAD
+  localparam integer UNCORR_LIMIT_W = 8;  // LOSS_UNCORR and HEALTH_UNCORR
+  localparam integer HEALTH_WINDOW_W = 12;
+  localparam [31:0] WINDOW_LIMIT = GFL_WINDOW_MAX;
+  localparam [GFL_WINDOW_W-1:0] WINDOW_MAX = WINDOW_LIMIT[GFL_WINDOW_W-1:0];
+  localparam integer LANE_CNT_BASE = {20'd0, GFL_REG_LANE_CNT_BASE};
+  localparam integer LANE_CORRECTED = {20'd0, GFL_REG_LANE_CNT_CORRECTED} >> 2;
+  localparam integer LANE_UNCORR = {20'd0, GFL_REG_LANE_CNT_UNCORR} >> 2;
+  localparam integer LANE_LOCK_LOSS = {20'd0, GFL_REG_LANE_CNT_LOCK_LOSS} >> 2;
+  localparam integer LANE_CODEWORDS = {20'd0, GFL_REG_LANE_CNT_CODEWORDS} >> 2;
+
+  // Link counter k sits at field k of this table and takes field k of link_inc
+  localparam [LINK_CNT_NUM*ADDR_W-1:0] LINK_CNT_ADDR = {
+    GFL_REG_CNT_NOT_UP_DROP,
+    GFL_REG_CNT_LOST,
+    GFL_REG_CNT_REINIT,
+    GFL_REG_CNT_ACK_ERR,
+    GFL_REG_CNT_SEQ_ERR,
+    GFL_REG_CNT_DUP,
+    GFL_REG_CNT_STALE,
+    GFL_REG_CNT_CRC_ERR,
+    GFL_REG_CNT_ACK_TIMEOUT,
+    GFL_REG_CNT_NAK_RX,
+    GFL_REG_CNT_NAK_TX,
+    GFL_REG_CNT_GOBACK,
+    GFL_REG_CNT_REPLAY_FLITS,
+    GFL_REG_CNT_RX_FLITS,
+    GFL_REG_CNT_TX_FLITS
+  };
+
+  // APB PHASES
+  reg                                   ready_q;
+  reg     [                 DATA_W-1:0] rdata_q;
+  reg                                   slverr_q;
+
+  wire    [                 ADDR_W-1:0] addr_word = {paddr[ADDR_W-1:2], 2'b00};
+  wire                                  apb_setup = psel && !penable;
+  wire                                  apb_access = psel && penable && ready_q;
+  wire                                  apb_write = apb_access && pwrite;
+
+  // CONFIGURATION REGISTERS
+  reg                                   link_rst_q;
+  reg     [              NUM_LANES-1:0] lane_tx_en_q;
+  reg     [              NUM_LANES-1:0] lane_data_en_q;
+  reg     [              NUM_LANES-1:0] lane_rate_q;
+  reg     [              NUM_LANES-1:0] lane_rst_q;
+  reg     [           GFL_WINDOW_W-1:0] window_q;  // as written
+  reg     [           GFL_WINDOW_W-1:0] window_cfg_q;  // clamped to 2..1024
+  reg     [               MARKER_W-1:0] marker_ivl_q;  // as written
+  reg     [               MARKER_W-1:0] marker_ivl_cfg_q;  // zero acts as one
+  reg     [         MARKER_COUNT_W-1:0] lock_good_q;
+  reg     [         MARKER_COUNT_W-1:0] loss_bad_q;
+  reg     [         UNCORR_LIMIT_W-1:0] loss_uncorr_q;
+  reg     [            GFL_TIMER_W-1:0] nobeat_timeout_q;
+  reg     [            GFL_TIMER_W-1:0] nak_period_q;
+  reg     [            GFL_TIMER_W-1:0] holdoff_period_q;
+  reg     [            GFL_TIMER_W-1:0] ack_timeout_q;
+  reg     [            GFL_TIMER_W-1:0] status_period_q;
+  reg     [            GFL_TIMER_W-1:0] init_period_q;
+  reg     [            GFL_TIMER_W-1:0] linkdown_timeout_q;
+  reg     [            GFL_TIMER_W-1:0] init_guard_q;
+  reg     [        HEALTH_WINDOW_W-1:0] health_window_q;
+  reg     [         UNCORR_LIMIT_W-1:0] health_uncorr_q;
+
+  wire    [           GFL_WINDOW_W-1:0] window_wdata = pwdata[GFL_WINDOW_W-1:0];
+  wire    [               MARKER_W-1:0] marker_ivl_wdata = pwdata[MARKER_W-1:0];
+
+  // INTERRUPTS
+  reg     [              GFL_IRQ_W-1:0] irq_status_q;
+  reg     [              GFL_IRQ_W-1:0] irq_enable_q;
+  reg                                   irq_q;
+  reg     [              NUM_LANES-1:0] lane_locked_q;
+
+  wire    [              GFL_IRQ_W-1:0] irq_event;
+  wire    [              GFL_IRQ_W-1:0] irq_clear;
+  wire    [              GFL_IRQ_W-1:0] irq_status_next;
+  wire    [              GFL_IRQ_W-1:0] irq_enable_next;
+
+  // COUNTERS
+  wire    [LINK_CNT_NUM*LINK_INC_W-1:0] link_inc;
+  wire    [LANE_CNT_NUM*LANE_INC_W-1:0] lane_inc;
+  wire    [           LINK_CNT_NUM-1:0] link_hit;
+  wire    [           LANE_CNT_NUM-1:0] lane_hit;
+  wire    [     LINK_CNT_NUM*CNT_W-1:0] link_read;
+  wire    [     LANE_CNT_NUM*CNT_W-1:0] lane_read;
+
+  // READ DECODE
+  reg     [                 DATA_W-1:0] read_value;
+  reg                                   reg_hit;
+  reg                                   reg_read_only;
+  reg     [                 DATA_W-1:0] count_value;
+  wire                                  addr_mapped = reg_hit || (|link_hit) || (|lane_hit);
+  wire                                  access_error = !addr_mapped || (pwrite && reg_read_only);
+
+  integer                               index;
+
+  always @(*) begin
+    read_value    = {DATA_W{1'b0}};
+    reg_hit       = 1'b1;
+    reg_read_only = 1'b0;
+    case (addr_word)
+      GFL_REG_ID: begin
+        read_value    = GFL_ID_VALUE;
+        reg_read_only = 1'b1;
+      end
+      GFL_REG_LINK_CTRL: read_value[GFL_LINK_CTRL_RST_BIT] = link_rst_q;
+      GFL_REG_LANE_TX_EN: read_value[NUM_LANES-1:0] = lane_tx_en_q;
+      GFL_REG_LANE_DATA_EN: read_value[NUM_LANES-1:0] = lane_data_en_q;
+      GFL_REG_LANE_RATE: read_value[NUM_LANES-1:0] = lane_rate_q;
+      GFL_REG_LANE_RST: read_value[NUM_LANES-1:0] = lane_rst_q;
+      GFL_REG_WINDOW: read_value[GFL_WINDOW_W-1:0] = window_q;
+      GFL_REG_MARKER_IVL: read_value[MARKER_W-1:0] = marker_ivl_q;
+      GFL_REG_LOCK_GOOD: read_value[MARKER_COUNT_W-1:0] = lock_good_q;
+      GFL_REG_LOSS_BAD: read_value[MARKER_COUNT_W-1:0] = loss_bad_q;
+      GFL_REG_LOSS_UNCORR: read_value[UNCORR_LIMIT_W-1:0] = loss_uncorr_q;
+      GFL_REG_NOBEAT_TIMEOUT: read_value[GFL_TIMER_W-1:0] = nobeat_timeout_q;
+      GFL_REG_NAK_PERIOD: read_value[GFL_TIMER_W-1:0] = nak_period_q;
+      GFL_REG_HOLDOFF_PERIOD: read_value[GFL_TIMER_W-1:0] = holdoff_period_q;
+      GFL_REG_ACK_TIMEOUT: read_value[GFL_TIMER_W-1:0] = ack_timeout_q;
+      GFL_REG_STATUS_PERIOD: read_value[GFL_TIMER_W-1:0] = status_period_q;
+      GFL_REG_INIT_PERIOD: read_value[GFL_TIMER_W-1:0] = init_period_q;
+      GFL_REG_LINKDOWN_TIMEOUT: read_value[GFL_TIMER_W-1:0] = linkdown_timeout_q;
+      GFL_REG_INIT_GUARD: read_value[GFL_TIMER_W-1:0] = init_guard_q;
+      GFL_REG_HEALTH_WINDOW: read_value[HEALTH_WINDOW_W-1:0] = health_window_q;
+      GFL_REG_HEALTH_UNCORR: read_value[UNCORR_LIMIT_W-1:0] = health_uncorr_q;
+      GFL_REG_LANE_LOCK: begin
+        read_value[NUM_LANES-1:0] = sts_lane_locked;
+        reg_read_only = 1'b1;
+      end
+      GFL_REG_LINK_STATUS: begin
+        read_value[GFL_LS_STATE_LSB+:2] = sts_link_state;
+        read_value[GFL_LS_EPOCH_LSB+:GFL_EPOCH_W] = sts_epoch;
+        read_value[GFL_LS_PEER_EPOCH_LSB+:GFL_EPOCH_W] = sts_peer_epoch;
+        read_value[GFL_LS_PEER_VALID_BIT] = sts_peer_epoch_valid;
+        reg_read_only = 1'b1;
+      end
+      GFL_REG_FAR_LANES: begin
+        read_value[GFL_FAR_LOCKED_LSB+:GFL_STATUS_MASK_W] = sts_far_locked;
+        read_value[GFL_FAR_HEALTHY_LSB+:GFL_STATUS_MASK_W] = sts_far_healthy;
+        reg_read_only = 1'b1;
+      end
+      GFL_REG_LOCAL_LANES: begin
+        read_value[NUM_LANES-1:0] = sts_lane_healthy;
+        reg_read_only = 1'b1;
+      end
+      GFL_REG_LANE_ID: begin
+        read_value[NUM_LANES*GFL_LANE_W-1:0] = sts_lane_id;
+        reg_read_only = 1'b1;
+      end
+      GFL_REG_IRQ_STATUS: read_value[GFL_IRQ_W-1:0] = irq_status_q;
+      GFL_REG_IRQ_ENABLE: read_value[GFL_IRQ_W-1:0] = irq_enable_q;
+      default: reg_hit = 1'b0;
+    endcase
+  end
+
+  // Each counter drives zeros unless its own address is selected
+  always @(*) begin
+    count_value = {DATA_W{1'b0}};
+    for (index = 0; index < LINK_CNT_NUM; index = index + 1) begin
+      count_value = count_value | link_read[index*CNT_W+:CNT_W];
+    end
+    for (index = 0; index < LANE_CNT_NUM; index = index + 1) begin
+      count_value = count_value | lane_read[index*CNT_W+:CNT_W];
+    end
+  end
+
+  // APB RESPONSE
+  // Read data and the error flag are taken in the setup phase, so the access
+  // phase needs no wait state and prdata leaves from a flop.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q  <= 1'b0;
+      rdata_q  <= {DATA_W{1'b0}};
+      slverr_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+      if (apb_setup) begin
+        rdata_q  <= pwrite ? {DATA_W{1'b0}} : (read_value | count_value);
+        slverr_q <= access_error;
+      end else if (apb_access) begin
+        slverr_q <= 1'b0;
+      end
+    end
+  end
+
+  // CONFIGURATION WRITES
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_rst_q         <= 1'b0;
+      lane_tx_en_q       <= GFL_RST_LANE_TX_EN[NUM_LANES-1:0];
+      lane_data_en_q     <= GFL_RST_LANE_DATA_EN[NUM_LANES-1:0];
+      lane_rate_q        <= GFL_RST_LANE_RATE[NUM_LANES-1:0];
+      lane_rst_q         <= {NUM_LANES{1'b0}};
+      window_q           <= GFL_RST_WINDOW;
+      window_cfg_q       <= GFL_RST_WINDOW;
+      marker_ivl_q       <= GFL_RST_MARKER_IVL;
+      marker_ivl_cfg_q   <= GFL_RST_MARKER_IVL;
+      lock_good_q        <= GFL_RST_LOCK_GOOD;
+      loss_bad_q         <= GFL_RST_LOSS_BAD;
+      loss_uncorr_q      <= GFL_RST_LOSS_UNCORR;
+      nobeat_timeout_q   <= GFL_RST_NOBEAT_TIMEOUT;
+      nak_period_q       <= GFL_RST_NAK_PERIOD;
+      holdoff_period_q   <= GFL_RST_HOLDOFF_PERIOD;
+      ack_timeout_q      <= GFL_RST_ACK_TIMEOUT;
+      status_period_q    <= GFL_RST_STATUS_PERIOD;
+      init_period_q      <= GFL_RST_INIT_PERIOD;
+      linkdown_timeout_q <= GFL_RST_LINKDOWN_TIMEOUT;
+      init_guard_q       <= GFL_RST_INIT_GUARD;
+      health_window_q    <= GFL_RST_HEALTH_WINDOW;
+      health_uncorr_q    <= GFL_RST_HEALTH_UNCORR;
+    end else if (apb_write) begin
+      case (addr_word)
+        GFL_REG_LINK_CTRL: link_rst_q <= pwdata[GFL_LINK_CTRL_RST_BIT];
+        GFL_REG_LANE_TX_EN: lane_tx_en_q <= pwdata[NUM_LANES-1:0];
+        GFL_REG_LANE_DATA_EN: lane_data_en_q <= pwdata[NUM_LANES-1:0];
+        GFL_REG_LANE_RATE: lane_rate_q <= pwdata[NUM_LANES-1:0];
+        GFL_REG_LANE_RST: lane_rst_q <= pwdata[NUM_LANES-1:0];
+        GFL_REG_WINDOW: begin
+          window_q <= window_wdata;
+          if (window_wdata < GFL_WINDOW_MIN) begin
+            window_cfg_q <= GFL_WINDOW_MIN;
+          end else if (window_wdata > WINDOW_MAX) begin
+            window_cfg_q <= WINDOW_MAX;
+          end else begin
+            window_cfg_q <= window_wdata;
+          end
+        end
+        GFL_REG_MARKER_IVL: begin
+          marker_ivl_q <= marker_ivl_wdata;
+          if (marker_ivl_wdata < GFL_MARKER_IVL_MIN) begin
+            marker_ivl_cfg_q <= GFL_MARKER_IVL_MIN;
+          end else begin
+            marker_ivl_cfg_q <= marker_ivl_wdata;
+          end
+        end
+        GFL_REG_LOCK_GOOD: lock_good_q <= pwdata[MARKER_COUNT_W-1:0];
+        GFL_REG_LOSS_BAD: loss_bad_q <= pwdata[MARKER_COUNT_W-1:0];
+        GFL_REG_LOSS_UNCORR: loss_uncorr_q <= pwdata[UNCORR_LIMIT_W-1:0];
+        GFL_REG_NOBEAT_TIMEOUT: nobeat_timeout_q <= pwdata[GFL_TIMER_W-1:0];
+        GFL_REG_NAK_PERIOD: nak_period_q <= pwdata[GFL_TIMER_W-1:0];
+        GFL_REG_HOLDOFF_PERIOD: holdoff_period_q <= pwdata[GFL_TIMER_W-1:0];
+        GFL_REG_ACK_TIMEOUT: ack_timeout_q <= pwdata[GFL_TIMER_W-1:0];
+        GFL_REG_STATUS_PERIOD: status_period_q <= pwdata[GFL_TIMER_W-1:0];
+        GFL_REG_INIT_PERIOD: init_period_q <= pwdata[GFL_TIMER_W-1:0];
+        GFL_REG_LINKDOWN_TIMEOUT: linkdown_timeout_q <= pwdata[GFL_TIMER_W-1:0];
+        GFL_REG_INIT_GUARD: init_guard_q <= pwdata[GFL_TIMER_W-1:0];
+        GFL_REG_HEALTH_WINDOW: health_window_q <= pwdata[HEALTH_WINDOW_W-1:0];
+        GFL_REG_HEALTH_UNCORR: health_uncorr_q <= pwdata[UNCORR_LIMIT_W-1:0];
+        default: ;
+      endcase
+    end
+  end
+
+  // INTERRUPTS
+  // A new event wins over a W1C clear of the same bit in the same cycle.
+  assign irq_event[GFL_IRQ_LINK_UP] = ev_link_up;
+  assign irq_event[GFL_IRQ_LINK_DOWN] = ev_link_down;
+  assign irq_event[GFL_IRQ_LANE_LOCK] = (sts_lane_locked != lane_locked_q);
+  assign irq_event[GFL_IRQ_PROTOCOL] = ev_ack_err || (|ev_seq_err);
+
+  assign irq_clear = (apb_write && addr_word == GFL_REG_IRQ_STATUS) ?
+      pwdata[GFL_IRQ_W-1:0] : {GFL_IRQ_W{1'b0}};
+  assign irq_status_next = (irq_status_q & ~irq_clear) | irq_event;
+  assign irq_enable_next = (apb_write && addr_word == GFL_REG_IRQ_ENABLE) ?
+      pwdata[GFL_IRQ_W-1:0] : irq_enable_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_status_q  <= {GFL_IRQ_W{1'b0}};
+      irq_enable_q  <= {GFL_IRQ_W{1'b0}};
+      irq_q         <= 1'b0;
+      lane_locked_q <= {NUM_LANES{1'b0}};
+    end else begin
+      irq_status_q  <= irq_status_next;
+      irq_enable_q  <= irq_enable_next;
+      irq_q         <= |(irq_status_next & irq_enable_next);
+      lane_locked_q <= sts_lane_locked;
+    end
+  end
+
+  // LINK COUNTER INCREMENTS
+  assign link_inc = {
+    {(LINK_INC_W - 2) {1'b0}},
+    ev_not_up_drop,
+    ev_lost,
+    {(LINK_INC_W - 1) {1'b0}},
+    ev_reinit,
+    {(LINK_INC_W - 1) {1'b0}},
+    ev_ack_err,
+    {(LINK_INC_W - 2) {1'b0}},
+    ev_seq_err,
+    {(LINK_INC_W - 2) {1'b0}},
+    ev_dup,
+    {(LINK_INC_W - 2) {1'b0}},
+    ev_stale,
+    {(LINK_INC_W - 2) {1'b0}},
+    ev_crc_err,
+    {(LINK_INC_W - 1) {1'b0}},
+    ev_ack_timeout,
+    {(LINK_INC_W - 1) {1'b0}},
+    ev_nak_rx,
+    {(LINK_INC_W - 1) {1'b0}},
+    ev_nak_tx,
+    {(LINK_INC_W - 1) {1'b0}},
+    ev_goback,
+    {(LINK_INC_W - 2) {1'b0}},
+    ev_replay_flits,
+    {(LINK_INC_W - 2) {1'b0}},
+    ev_rx_flits,
+    {(LINK_INC_W - 2) {1'b0}},
+    ev_tx_flits
+  };
+
+  // LANE COUNTER INCREMENTS
+  genvar lane;
+  generate
+    for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin : g_lane_inc
+      localparam integer FIRST = lane * LANE_CNT_FIELDS;
+
+      assign lane_inc[(FIRST+LANE_CORRECTED)*LANE_INC_W+:LANE_INC_W] =
+          ev_lane_cw[lane] ? ev_lane_corr_count[lane*LANE_INC_W+:LANE_INC_W] : {LANE_INC_W{1'b0}};
+      assign lane_inc[(FIRST+LANE_UNCORR)*LANE_INC_W+:LANE_INC_W] = {
+        {(LANE_INC_W - 1) {1'b0}}, ev_lane_uncorr[lane]
+      };
+      assign lane_inc[(FIRST+LANE_LOCK_LOSS)*LANE_INC_W+:LANE_INC_W] = {
+        {(LANE_INC_W - 1) {1'b0}}, ev_lane_lock_loss[lane]
+      };
+      assign lane_inc[(FIRST+LANE_CODEWORDS)*LANE_INC_W+:LANE_INC_W] = {
+        {(LANE_INC_W - 1) {1'b0}}, ev_lane_cw[lane]
+      };
+    end
+  endgenerate
+
+  // COUNTERS
+  // A write of any value clears. The clear applies before the same cycle's
+  // increment, so the increment is kept.
+  genvar counter;
+  generate
+    for (counter = 0; counter < LINK_CNT_NUM; counter = counter + 1) begin : g_link_cnt
+      localparam [ADDR_W-1:0] ADDR = LINK_CNT_ADDR[counter*ADDR_W+:ADDR_W];
+
+      wire [LINK_INC_W-1:0] inc = link_inc[counter*LINK_INC_W+:LINK_INC_W];
+      wire hit = (addr_word == ADDR);
+      wire clear = apb_write && hit;
+      reg [CNT_W-1:0] count_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          count_q <= {CNT_W{1'b0}};
+        end else if (clear || (inc != {LINK_INC_W{1'b0}})) begin
+          count_q <= (clear ? {CNT_W{1'b0}} : count_q) + {{(CNT_W - LINK_INC_W) {1'b0}}, inc};
+        end
+      end
+
+      assign link_hit[counter] = hit;
+      assign link_read[counter*CNT_W+:CNT_W] = hit ? count_q : {CNT_W{1'b0}};
+    end
+
+    for (counter = 0; counter < LANE_CNT_NUM; counter = counter + 1) begin : g_lane_cnt
+      localparam integer LANE = counter / LANE_CNT_FIELDS;
+      localparam integer FIELD = counter % LANE_CNT_FIELDS;
+      localparam [31:0] ADDR_FULL = LANE_CNT_BASE + LANE * GFL_REG_LANE_CNT_STRIDE + FIELD * 4;
+      localparam [ADDR_W-1:0] ADDR = ADDR_FULL[ADDR_W-1:0];
+
+      wire [LANE_INC_W-1:0] inc = lane_inc[counter*LANE_INC_W+:LANE_INC_W];
+      wire hit = (addr_word == ADDR);
+      wire clear = apb_write && hit;
+      reg [CNT_W-1:0] count_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          count_q <= {CNT_W{1'b0}};
+        end else if (clear || (inc != {LANE_INC_W{1'b0}})) begin
+          count_q <= (clear ? {CNT_W{1'b0}} : count_q) + {{(CNT_W - LANE_INC_W) {1'b0}}, inc};
+        end
+      end
+
+      assign lane_hit[counter] = hit;
+      assign lane_read[counter*CNT_W+:CNT_W] = hit ? count_q : {CNT_W{1'b0}};
+    end
+  endgenerate
+
+  // OUTPUTS
+  assign prdata               = rdata_q;
+  assign pready               = ready_q;
+  assign pslverr              = slverr_q;
+  assign irq                  = irq_q;
+  assign cfg_lane_tx_en       = lane_tx_en_q;
+  assign cfg_lane_data_en     = lane_data_en_q;
+  assign cfg_lane_rate        = lane_rate_q;
+  assign cfg_lane_rst         = lane_rst_q;
+  assign cfg_link_rst         = link_rst_q;
+  assign cfg_window           = window_cfg_q;
+  assign cfg_marker_ivl       = marker_ivl_cfg_q;
+  assign cfg_lock_good        = lock_good_q;
+  assign cfg_loss_bad         = loss_bad_q;
+  assign cfg_loss_uncorr      = loss_uncorr_q;
+  assign cfg_nobeat_timeout   = nobeat_timeout_q;
+  assign cfg_nak_period       = nak_period_q;
+  assign cfg_holdoff_period   = holdoff_period_q;
+  assign cfg_ack_timeout      = ack_timeout_q;
+  assign cfg_status_period    = status_period_q;
+  assign cfg_init_period      = init_period_q;
+  assign cfg_linkdown_timeout = linkdown_timeout_q;
+  assign cfg_init_guard       = init_guard_q;
+  assign cfg_health_window    = health_window_q;
+  assign cfg_health_uncorr    = health_uncorr_q;
 
 endmodule

@@ -13,7 +13,7 @@ localparam [11:0] GFL_REG_LANE_TX_EN = 12'h008;  // RW, lane framer enable
 localparam [11:0] GFL_REG_LANE_DATA_EN = 12'h00c;  // RW, lane carries new data
 localparam [11:0] GFL_REG_LANE_RATE = 12'h010;  // RW, 1 = NRZ, 0 = PAM4
 localparam [11:0] GFL_REG_LANE_RST = 12'h014;  // RW, per-lane soft reset
-localparam [11:0] GFL_REG_WINDOW = 12'h018;  // RW, 1 to 1024
+localparam [11:0] GFL_REG_WINDOW = 12'h018;  // RW, 2 to 1024
 localparam [11:0] GFL_REG_MARKER_IVL = 12'h01c;  // RW, codewords per marker
 localparam [11:0] GFL_REG_LOCK_GOOD = 12'h020;  // RW, good markers to lock
 localparam [11:0] GFL_REG_LOSS_BAD = 12'h024;  // RW, bad markers to lose lock
@@ -65,11 +65,20 @@ localparam [11:0] GFL_REG_LANE_CNT_UNCORR = 12'h004;  // uncorrectable codewords
 localparam [11:0] GFL_REG_LANE_CNT_LOCK_LOSS = 12'h008;
 localparam [11:0] GFL_REG_LANE_CNT_CODEWORDS = 12'h00c;
 
+// CONTROL FIELDS
+localparam integer GFL_LINK_CTRL_RST_BIT = 0;
+localparam [10:0] GFL_WINDOW_MIN = 11'd2;  // smaller WINDOW values act as this
+localparam [11:0] GFL_MARKER_IVL_MIN = 12'd1;  // MARKER_IVL 0 acts as this
+
 // LINK_STATUS FIELDS
 localparam integer GFL_LS_STATE_LSB = 0;  // 2 bits, DOWN, INIT, UP
 localparam integer GFL_LS_EPOCH_LSB = 4;  // 2 bits, local epoch
 localparam integer GFL_LS_PEER_EPOCH_LSB = 8;  // 2 bits
 localparam integer GFL_LS_PEER_VALID_BIT = 10;
+
+// FAR_LANES FIELDS
+localparam integer GFL_FAR_LOCKED_LSB = 0;
+localparam integer GFL_FAR_HEALTHY_LSB = 8;
 
 // IRQ BITS
 localparam integer GFL_IRQ_LINK_UP = 0;

@@ -1,0 +1,85 @@
+// Link control state, flush and epoch invariants
+module gfl_link_ctrl_checker (
+    input wire       clk,
+    input wire       rst_n,
+    input wire       cfg_link_rst,
+    input wire       lc_link_up,
+    input wire [1:0] lc_link_state,
+    input wire       lc_flush,
+    input wire [1:0] lc_epoch,
+    input wire       lc_peer_epoch_valid,
+    input wire       lc_init_send,
+    input wire       lc_init_sender_up,
+    input wire       lc_status_send,
+    input wire       lc_ev_link_up,
+    input wire       lc_ev_link_down,
+    input wire       lc_ev_reinit
+);
+
+  `include "gfl_defs.vh"
+
+  // STATE
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lc_link_state == GFL_LINK_DOWN || lc_link_state == GFL_LINK_INIT ||
+      lc_link_state == GFL_LINK_UP)
+  else $error("illegal link state %0d", lc_link_state);
+
+  assert property (@(posedge clk) disable iff (!rst_n) lc_link_up == (lc_link_state == GFL_LINK_UP))
+  else $error("lc_link_up outside UP");
+
+  assert property (@(posedge clk) disable iff (!rst_n) lc_init_sender_up == lc_link_up)
+  else $error("INIT sender-up flag differs from the link state");
+
+  assert property (@(posedge clk) disable iff (!rst_n) lc_link_up |-> lc_peer_epoch_valid)
+  else $error("UP without a stored peer epoch");
+
+  // FLUSH
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_link_rst |=> lc_flush)
+  else $error("link soft reset without flush");
+
+  assert property (@(posedge clk) disable iff (!rst_n) lc_flush == (lc_link_state == GFL_LINK_DOWN))
+  else $error("flush and DOWN differ");
+
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(lc_flush) |=> lc_flush)
+  else $error("flush shorter than two cycles");
+
+  // EPOCH
+  assert property (@(posedge clk) disable iff (!rst_n) (lc_epoch != $past(
+      lc_epoch
+  )) |-> lc_ev_reinit)
+  else $error("epoch changed outside a re-initialization");
+
+  assert property (@(posedge clk) disable iff (!rst_n) lc_ev_reinit |-> lc_epoch == $past(
+      lc_epoch
+  ) + 2'd1 && lc_flush && !lc_peer_epoch_valid)
+  else $error("re-initialization did not step the epoch and flush");
+
+  // EVENTS
+  assert property (@(posedge clk) disable iff (!rst_n) lc_ev_link_up |-> lc_link_up && $past(
+      lc_link_state
+  ) == GFL_LINK_INIT)
+  else $error("link-up event without an INIT to UP step");
+
+  assert property (@(posedge clk) disable iff (!rst_n) lc_ev_link_down |-> lc_ev_reinit && $past(
+      lc_link_up
+  ))
+  else $error("link-down event without leaving UP");
+
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(lc_link_up) |-> lc_ev_link_down)
+  else $error("left UP without a link-down event");
+
+  // CONTROL FLITS
+  assert property (@(posedge clk) disable iff (!rst_n) lc_init_send |-> !lc_flush)
+  else $error("INIT requested while flushing");
+
+  assert property (@(posedge clk) disable iff (!rst_n) lc_status_send |-> !lc_flush)
+  else $error("STATUS requested while flushing");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {lc_link_state, lc_flush, lc_epoch, lc_init_send, lc_status_send}
+  ))
+  else $error("unknown link control output");
+
+endmodule
+
+bind gfl_link_ctrl gfl_link_ctrl_checker u_chk (.*);

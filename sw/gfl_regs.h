@@ -1,0 +1,136 @@
+#ifndef GFL_REGS_H
+#define GFL_REGS_H
+
+#include <stdint.h>
+
+/* IDENTIFICATION */
+#define GFL_REG_ID 0x000u
+#define GFL_ID_VALUE 0x47460100u
+
+/* CONTROL */
+#define GFL_REG_LINK_CTRL 0x004u
+#define GFL_REG_LANE_TX_EN 0x008u
+#define GFL_REG_LANE_DATA_EN 0x00cu
+#define GFL_REG_LANE_RATE 0x010u
+#define GFL_REG_LANE_RST 0x014u
+#define GFL_REG_WINDOW 0x018u
+#define GFL_REG_MARKER_IVL 0x01cu
+#define GFL_REG_LOCK_GOOD 0x020u
+#define GFL_REG_LOSS_BAD 0x024u
+#define GFL_REG_LOSS_UNCORR 0x028u
+#define GFL_REG_NOBEAT_TIMEOUT 0x02cu
+#define GFL_REG_NAK_PERIOD 0x030u
+#define GFL_REG_HOLDOFF_PERIOD 0x034u
+#define GFL_REG_ACK_TIMEOUT 0x038u
+#define GFL_REG_STATUS_PERIOD 0x03cu
+#define GFL_REG_INIT_PERIOD 0x040u
+#define GFL_REG_LINKDOWN_TIMEOUT 0x044u
+#define GFL_REG_INIT_GUARD 0x048u
+#define GFL_REG_HEALTH_WINDOW 0x04cu
+#define GFL_REG_HEALTH_UNCORR 0x050u
+
+/* STATUS */
+#define GFL_REG_LANE_LOCK 0x080u
+#define GFL_REG_LINK_STATUS 0x084u
+#define GFL_REG_FAR_LANES 0x088u
+#define GFL_REG_LOCAL_LANES 0x08cu
+#define GFL_REG_LANE_ID 0x090u
+
+/* INTERRUPTS */
+#define GFL_REG_IRQ_STATUS 0x0c0u
+#define GFL_REG_IRQ_ENABLE 0x0c4u
+
+/* LINK COUNTERS, a write of any value clears */
+#define GFL_REG_CNT_TX_FLITS 0x100u
+#define GFL_REG_CNT_RX_FLITS 0x104u
+#define GFL_REG_CNT_REPLAY_FLITS 0x108u
+#define GFL_REG_CNT_GOBACK 0x10cu
+#define GFL_REG_CNT_NAK_TX 0x110u
+#define GFL_REG_CNT_NAK_RX 0x114u
+#define GFL_REG_CNT_ACK_TIMEOUT 0x118u
+#define GFL_REG_CNT_CRC_ERR 0x11cu
+#define GFL_REG_CNT_STALE 0x120u
+#define GFL_REG_CNT_DUP 0x124u
+#define GFL_REG_CNT_SEQ_ERR 0x128u
+#define GFL_REG_CNT_ACK_ERR 0x12cu
+#define GFL_REG_CNT_REINIT 0x130u
+#define GFL_REG_CNT_LOST 0x134u
+#define GFL_REG_CNT_NOT_UP_DROP 0x138u
+
+/* LANE COUNTERS, a write of any value clears */
+#define GFL_REG_LANE_CNT_BASE 0x200u
+#define GFL_REG_LANE_CNT_STRIDE 0x10u
+#define GFL_REG_LANE_CNT_CORRECTED 0x000u
+#define GFL_REG_LANE_CNT_UNCORR 0x004u
+#define GFL_REG_LANE_CNT_LOCK_LOSS 0x008u
+#define GFL_REG_LANE_CNT_CODEWORDS 0x00cu
+#define GFL_REG_LANE_CNT(lane, counter) \
+  (GFL_REG_LANE_CNT_BASE + (uint32_t)(lane)*GFL_REG_LANE_CNT_STRIDE + (counter))
+
+/* FIELDS, bit numbers as in the RTL register map */
+#define GFL_BIT(n) (1u << (n))
+#define GFL_MAX_LANES 8u
+#define GFL_LANE_MASK 0xffu
+
+#define GFL_LINK_CTRL_RST_BIT 0u
+#define GFL_WINDOW_MASK 0x7ffu
+#define GFL_WINDOW_MIN 2u
+#define GFL_WINDOW_MAX 1024u
+#define GFL_MARKER_IVL_MASK 0xfffu
+#define GFL_MARKER_IVL_MIN 1u
+#define GFL_LOCK_GOOD_MASK 0xfu
+#define GFL_LOSS_BAD_MASK 0xfu
+#define GFL_LOSS_UNCORR_MASK 0xffu
+#define GFL_TIMER_MASK 0xfffffu
+#define GFL_HEALTH_WINDOW_MASK 0xfffu
+#define GFL_HEALTH_UNCORR_MASK 0xffu
+
+#define GFL_LS_STATE_LSB 0u
+#define GFL_LS_EPOCH_LSB 4u
+#define GFL_LS_PEER_EPOCH_LSB 8u
+#define GFL_LS_PEER_VALID_BIT 10u
+#define GFL_LS_FIELD_MASK 0x3u
+#define GFL_LS_STATE(value) (((value) >> GFL_LS_STATE_LSB) & GFL_LS_FIELD_MASK)
+#define GFL_LS_EPOCH(value) (((value) >> GFL_LS_EPOCH_LSB) & GFL_LS_FIELD_MASK)
+#define GFL_LS_PEER_EPOCH(value) (((value) >> GFL_LS_PEER_EPOCH_LSB) & GFL_LS_FIELD_MASK)
+
+#define GFL_LINK_DOWN 0u
+#define GFL_LINK_INIT 1u
+#define GFL_LINK_UP 2u
+
+#define GFL_FAR_LOCKED_LSB 0u
+#define GFL_FAR_HEALTHY_LSB 8u
+#define GFL_LANE_W 3u
+#define GFL_LANE_ID(value, lane) (((value) >> ((lane)*GFL_LANE_W)) & 0x7u)
+
+#define GFL_IRQ_LINK_UP 0u
+#define GFL_IRQ_LINK_DOWN 1u
+#define GFL_IRQ_LANE_LOCK 2u
+#define GFL_IRQ_PROTOCOL 3u
+#define GFL_IRQ_W 4u
+#define GFL_IRQ_ALL 0xfu
+
+/* RESET VALUES */
+#define GFL_RST_LINK_CTRL 0x0u
+#define GFL_RST_LANE_TX_EN 0xffu
+#define GFL_RST_LANE_DATA_EN 0xffu
+#define GFL_RST_LANE_RATE 0x00u
+#define GFL_RST_LANE_RST 0x00u
+#define GFL_RST_WINDOW 1024u
+#define GFL_RST_MARKER_IVL 1024u
+#define GFL_RST_LOCK_GOOD 2u
+#define GFL_RST_LOSS_BAD 3u
+#define GFL_RST_LOSS_UNCORR 8u
+#define GFL_RST_NOBEAT_TIMEOUT 1024u
+#define GFL_RST_NAK_PERIOD 1024u
+#define GFL_RST_HOLDOFF_PERIOD 512u
+#define GFL_RST_ACK_TIMEOUT 4096u
+#define GFL_RST_STATUS_PERIOD 1024u
+#define GFL_RST_INIT_PERIOD 64u
+#define GFL_RST_LINKDOWN_TIMEOUT 65536u
+#define GFL_RST_INIT_GUARD 1024u
+#define GFL_RST_HEALTH_WINDOW 256u
+#define GFL_RST_HEALTH_UNCORR 2u
+#define GFL_RST_IRQ_ENABLE 0x0u
+
+#endif
