@@ -1,0 +1,58 @@
+// Assertions for the lane aligner
+module gfl_align_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic [7:0] offset,
+    input logic al_valid,
+    input logic al_start,
+    input logic al_locked,
+    input logic al_ev_lock_loss
+);
+
+  localparam int CW_BEATS = 34;
+  localparam logic [7:0] OFFSETS = 8'd160;
+
+  a_valid_locked :
+  assert property (@(posedge clk) disable iff (!rst_n) al_valid |-> al_locked);
+
+  a_start_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) al_start |-> al_valid);
+
+  a_loss_from_lock :
+  assert property (@(posedge clk) disable iff (!rst_n) al_ev_lock_loss |-> !al_locked);
+
+  a_loss_once :
+  assert property (@(posedge clk) disable iff (!rst_n) al_ev_lock_loss |=> !al_ev_lock_loss);
+
+  a_offset_range :
+  assert property (@(posedge clk) disable iff (!rst_n) offset < OFFSETS);
+
+  // CODEWORD FRAMING
+  // Between two starts of one lock there are exactly 34 valid beats.
+  logic seen_start;
+  int unsigned beats;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen_start <= 1'b0;
+      beats <= 0;
+    end else if (!al_locked) begin
+      seen_start <= 1'b0;
+      beats <= 0;
+    end else if (al_valid) begin
+      seen_start <= 1'b1;
+      beats <= al_start ? 1 : beats + 1;
+    end
+  end
+
+  a_start_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      al_valid && al_start && seen_start |-> beats == CW_BEATS);
+
+  a_beat_in_codeword :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      al_valid && !al_start |-> seen_start && beats < CW_BEATS);
+
+endmodule
+
+bind gfl_align gfl_align_checker u_chk (.*);
