@@ -24,8 +24,8 @@ LINT_BUILDS := rtl/gfl_top.f
 all: lint test elab
 
 # LINT
-# UNUSEDPARAM is waived because every module includes the whole set of format
-# constants from gfl_defs.vh and uses only some of them.
+# Unused parameters are waived in both tools because every module includes the
+# whole set of format constants from gfl_defs.vh and uses only some of them.
 LINT_WAIVERS := -Wno-UNUSEDPARAM
 
 lint:
@@ -34,7 +34,7 @@ lint:
 	  echo "lint: verilator -Wall $$f"; \
 	  $(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) -f $$f --top-module $$top; \
 	  echo "lint: slang $$f"; \
-	  slang -Weverything --top $$top -f $$f -q; \
+	  slang -Weverything -Wno-unused-parameter --top $$top -f $$f -q; \
 	done
 
 # TEST

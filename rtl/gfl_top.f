@@ -9,6 +9,11 @@ rtl/gfl_spray.v
 rtl/gfl_replay.v
 rtl/gfl_fec_enc.v
 rtl/gfl_align.v
+rtl/gfl_gf_mul.v
+rtl/gfl_rs_syndrome.v
+rtl/gfl_rs_ribm.v
+rtl/gfl_rs_roots.v
+rtl/gfl_rs_forney.v
 rtl/gfl_rs_dec.v
 rtl/gfl_rx_extract.v
 rtl/gfl_reseq.v
