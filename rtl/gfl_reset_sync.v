@@ -5,7 +5,11 @@ module gfl_reset_sync (
     output wire rst_sync_n
 );
 
+  // The last stage drives the asynchronous resets of the whole block, which
+  // lint reports as a net used both ways.
+  /* verilator lint_off SYNCASYNCNET */
   reg [1:0] sync_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
