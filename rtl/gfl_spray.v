@@ -1,4 +1,9 @@
 // TX sprayer: sequence numbers, CRC, lane dispatch and slot stages
+// Waiver: rb_rp_seq is not used, because every replayed flit carries its number in its header.
+// verilog_format: off
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-port"
+// verilog_format: on
 module gfl_spray #(
     parameter integer NUM_LANES = 8
 ) (
@@ -72,7 +77,9 @@ module gfl_spray #(
   input wire [GFL_SEQ_W-1:0] rb_oldest;
   input wire [2-1:0] rb_rp_valid;
   output wire [2-1:0] sp_rb_rp_ready;
-  input wire [2*GFL_SEQ_W-1:0] rb_rp_seq;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [2*GFL_SEQ_W-1:0] rb_rp_seq;  // see the waiver at the top
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [2*GFL_FLIT_W-1:0] rb_rp_flit;
   input wire [GFL_SEQ_W-1:0] rs_delivered_ack;
   input wire ex_nak_req_valid;
@@ -93,17 +100,155 @@ module gfl_spray #(
   output wire [2-1:0] sp_ev_replay_flits;
   output wire sp_ev_nak_tx;
 
-  assign s_axis_tready = 0;
-  assign sp_rb_wr_valid = 0;
-  assign sp_rb_wr_seq = 0;
-  assign sp_rb_wr_flit = 0;
-  assign sp_next_seq = 0;
-  assign sp_rb_rp_ready = 0;
-  assign sp_nak_req_ready = 0;
-  assign sp_slot_valid = 0;
-  assign sp_slot_flit = 0;
-  assign sp_ev_tx_flits = 0;
-  assign sp_ev_replay_flits = 0;
-  assign sp_ev_nak_tx = 0;
+  localparam integer NL = NUM_LANES;
+  localparam integer QUEUE_COUNT_W = 2;
+  localparam integer BUF_COUNT_W = 4;
+
+  // INTERNAL BUSES
+  wire [     BUF_COUNT_W-1:0] new_count;
+  wire [    2*GFL_FLIT_W-1:0] new_flit;
+  wire [                 1:0] new_pop;
+  wire [              NL-1:0] lane_running;
+  wire [              NL-1:0] lane_replay_ok;
+  wire [NL*QUEUE_COUNT_W-1:0] lane_count;
+  wire [       GFL_SEQ_W-1:0] lane_mark;
+  wire [              NL-1:0] data_write;
+  wire [              NL-1:0] data_select;
+  wire [      GFL_FLIT_W-1:0] first_flit;
+  wire                        first_replay;
+  wire [      GFL_FLIT_W-1:0] second_flit;
+  wire                        second_replay;
+  wire [              NL-1:0] write_nak;
+  wire [              NL-1:0] write_init;
+  wire [              NL-1:0] write_status;
+  wire [      GFL_FLIT_W-1:0] nak_flit;
+  wire [      GFL_FLIT_W-1:0] init_flit;
+  wire [      GFL_FLIT_W-1:0] status_flit;
+  wire [              NL-1:0] ctrl_busy;
+
+  // INGRESS
+  gfl_spray_ingress u_ingress (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .lc_flush      (lc_flush),
+      .lc_link_up    (lc_link_up),
+      .lc_epoch      (lc_epoch),
+      .s_axis_tvalid (s_axis_tvalid),
+      .s_axis_tready (s_axis_tready),
+      .s_axis_tdata  (s_axis_tdata),
+      .s_axis_tuser  (s_axis_tuser),
+      .cfg_window    (cfg_window),
+      .rb_oldest     (rb_oldest),
+      .sp_rb_wr_valid(sp_rb_wr_valid),
+      .sp_rb_wr_seq  (sp_rb_wr_seq),
+      .sp_rb_wr_flit (sp_rb_wr_flit),
+      .sp_next_seq   (sp_next_seq),
+      .new_count     (new_count),
+      .new_flit      (new_flit),
+      .new_pop       (new_pop),
+      .sp_ev_tx_flits(sp_ev_tx_flits)
+  );
+
+  // DISPATCH
+  gfl_spray_dispatch #(
+      .NUM_LANES(NL)
+  ) u_dispatch (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .lc_flush          (lc_flush),
+      .cfg_lane_tx_en    (cfg_lane_tx_en),
+      .cfg_lane_data_en  (cfg_lane_data_en),
+      .cfg_lane_rate     (cfg_lane_rate),
+      .cfg_lane_rst      (cfg_lane_rst),
+      .ex_far_locked     (ex_far_locked),
+      .ex_far_healthy    (ex_far_healthy),
+      .enc_slot_req      (enc_slot_req),
+      .lane_count        (lane_count),
+      .ctrl_busy         (ctrl_busy),
+      .new_count         (new_count),
+      .new_flit          (new_flit),
+      .new_pop           (new_pop),
+      .rb_rp_valid       (rb_rp_valid),
+      .sp_rb_rp_ready    (sp_rb_rp_ready),
+      .rb_rp_flit        (rb_rp_flit),
+      .lane_running      (lane_running),
+      .lane_replay_ok    (lane_replay_ok),
+      .data_write        (data_write),
+      .data_select       (data_select),
+      .first_flit        (first_flit),
+      .first_replay      (first_replay),
+      .second_flit       (second_flit),
+      .second_replay     (second_replay),
+      .lane_mark         (lane_mark),
+      .sp_ev_replay_flits(sp_ev_replay_flits)
+  );
+
+  // CONTROL FLITS
+  gfl_spray_ctrl #(
+      .NUM_LANES(NL)
+  ) u_ctrl (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .lc_flush          (lc_flush),
+      .lc_epoch          (lc_epoch),
+      .lc_init_send      (lc_init_send),
+      .lc_init_echo_valid(lc_init_echo_valid),
+      .lc_init_echo_epoch(lc_init_echo_epoch),
+      .lc_init_sender_up (lc_init_sender_up),
+      .lc_status_send    (lc_status_send),
+      .ex_local_locked   (ex_local_locked),
+      .ex_local_healthy  (ex_local_healthy),
+      .ex_nak_req_valid  (ex_nak_req_valid),
+      .sp_nak_req_ready  (sp_nak_req_ready),
+      .ex_nak_req_base   (ex_nak_req_base),
+      .ex_nak_req_map    (ex_nak_req_map),
+      .lane_running      (lane_running),
+      .lane_replay_ok    (lane_replay_ok),
+      .lane_count        (lane_count),
+      .lane_mark         (lane_mark),
+      .write_nak         (write_nak),
+      .write_init        (write_init),
+      .write_status      (write_status),
+      .ctrl_busy         (ctrl_busy),
+      .nak_flit          (nak_flit),
+      .init_flit         (init_flit),
+      .status_flit       (status_flit),
+      .sp_ev_nak_tx      (sp_ev_nak_tx)
+  );
+
+  // LANE QUEUES AND SLOT STAGES
+  genvar lane;
+  generate
+    for (lane = 0; lane < NL; lane = lane + 1) begin : g_lane
+      gfl_spray_lane u_lane (
+          .clk             (clk),
+          .rst_n           (rst_n),
+          .lc_flush        (lc_flush),
+          .lc_epoch        (lc_epoch),
+          .rs_delivered_ack(rs_delivered_ack),
+          .lane_running    (lane_running[lane]),
+          .lane_mark       (lane_mark),
+          .write_nak       (write_nak[lane]),
+          .write_init      (write_init[lane]),
+          .write_status    (write_status[lane]),
+          .nak_flit        (nak_flit),
+          .init_flit       (init_flit),
+          .status_flit     (status_flit),
+          .data_write      (data_write[lane]),
+          .data_select     (data_select[lane]),
+          .first_flit      (first_flit),
+          .first_replay    (first_replay),
+          .second_flit     (second_flit),
+          .second_replay   (second_replay),
+          .queue_count     (lane_count[lane*QUEUE_COUNT_W+:QUEUE_COUNT_W]),
+          .enc_slot_req    (enc_slot_req[lane]),
+          .sp_slot_valid   (sp_slot_valid[lane]),
+          .sp_slot_flit    (sp_slot_flit[lane*GFL_FLIT_W+:GFL_FLIT_W])
+      );
+    end
+  endgenerate
 
 endmodule
+// verilog_format: off
+`pragma diagnostic pop
+// verilog_format: on

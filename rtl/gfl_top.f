@@ -5,6 +5,11 @@ rtl/gfl_ram_1r1w.v
 rtl/gfl_fifo.v
 rtl/gfl_regs.v
 rtl/gfl_link_ctrl.v
+rtl/gfl_crc32.v
+rtl/gfl_spray_ingress.v
+rtl/gfl_spray_dispatch.v
+rtl/gfl_spray_ctrl.v
+rtl/gfl_spray_lane.v
 rtl/gfl_spray.v
 rtl/gfl_replay.v
 rtl/gfl_fec_enc.v

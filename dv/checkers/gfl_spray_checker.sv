@@ -1,0 +1,216 @@
+// TX sprayer queue, ordering, window and handshake invariants
+module gfl_spray_checker #(
+    parameter integer NUM_LANES = 8
+) (
+    input wire                   clk,
+    input wire                   rst_n,
+    input wire                   lc_flush,
+    input wire                   lc_link_up,
+    input wire                   s_axis_tvalid,
+    input wire                   s_axis_tready,
+    input wire [         1919:0] s_axis_tdata,
+    input wire [            1:0] s_axis_tuser,
+    input wire [           10:0] cfg_window,
+    input wire [            1:0] sp_rb_wr_valid,
+    input wire [           23:0] sp_rb_wr_seq,
+    input wire [           11:0] sp_next_seq,
+    input wire [           11:0] rb_oldest,
+    input wire [            1:0] rb_rp_valid,
+    input wire [            1:0] sp_rb_rp_ready,
+    input wire                   ex_nak_req_valid,
+    input wire                   sp_nak_req_ready,
+    input wire [           11:0] ex_nak_req_base,
+    input wire [          511:0] ex_nak_req_map,
+    input wire [  NUM_LANES-1:0] enc_slot_req,
+    input wire [  NUM_LANES-1:0] sp_slot_valid,
+    input wire [NUM_LANES*2-1:0] lane_count,
+    input wire [  NUM_LANES-1:0] lane_running,
+    input wire [  NUM_LANES-1:0] lane_replay_ok,
+    input wire [  NUM_LANES-1:0] data_write,
+    input wire [  NUM_LANES-1:0] data_select,
+    input wire [  NUM_LANES-1:0] write_nak,
+    input wire [  NUM_LANES-1:0] write_init,
+    input wire [  NUM_LANES-1:0] write_status,
+    input wire [         1023:0] first_flit,
+    input wire                   first_replay,
+    input wire [         1023:0] second_flit,
+    input wire                   second_replay,
+    input wire [           11:0] lane_mark
+);
+
+  localparam integer NL = NUM_LANES;
+
+  wire  [NL-1:0] ctrl_write = write_nak | write_init | write_status;
+
+  // CLIENT ASSUMPTIONS
+  // The previous cycle's beat and NAK request are kept here to check that
+  // they stay unchanged while they wait.
+  logic [1921:0] beat_q;
+  logic [ 523:0] nak_req_q;
+
+  always_ff @(posedge clk) begin
+    beat_q    <= {s_axis_tuser, s_axis_tdata};
+    nak_req_q <= {ex_nak_req_base, ex_nak_req_map};
+  end
+
+  wire beat_held = beat_q == {s_axis_tuser, s_axis_tdata};
+  wire nak_req_held = nak_req_q == {ex_nak_req_base, ex_nak_req_map};
+
+  assume property (@(posedge clk) disable iff (!rst_n)
+      s_axis_tvalid && !s_axis_tready |=> s_axis_tvalid && beat_held)
+  else $error("client changed or dropped a beat before tready");
+
+  // NEIGHBOUR ASSUMPTIONS
+  assume property (@(posedge clk) disable iff (!rst_n) rb_rp_valid[1] |-> rb_rp_valid[0])
+  else $error("replay port 1 valid without port 0");
+
+  assume property (@(posedge clk) disable iff (!rst_n || lc_flush)
+      ex_nak_req_valid && !sp_nak_req_ready |=> ex_nak_req_valid && nak_req_held)
+  else $error("NAK request withdrawn or changed before ready");
+
+  // READY RULES
+  assert property (@(posedge clk) disable iff (!rst_n) lc_flush || !lc_link_up |-> !s_axis_tready)
+  else $error("tready high while flushing or link down");
+
+  assert property (@(posedge clk) disable iff (!rst_n) sp_rb_rp_ready[1] |-> sp_rb_rp_ready[0])
+  else $error("replay port 1 ready without port 0");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lc_flush |-> sp_rb_rp_ready == 2'b00 && !sp_nak_req_ready && sp_rb_wr_valid == 2'b00)
+  else $error("a port accepts or writes while flushing");
+
+  // WINDOW
+  // N is counted here from the accepted beats, independently of the design.
+  logic [11:0] accepted_q;
+  wire  [ 1:0] beat_flits = {1'b0, s_axis_tuser[0]} + {1'b0, s_axis_tuser[1]};
+  wire  [10:0] window_eff = (cfg_window < 11'd2) ? 11'd2 : cfg_window;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accepted_q <= 12'd0;
+    end else if (lc_flush) begin
+      accepted_q <= 12'd0;
+    end else if (s_axis_tvalid && s_axis_tready) begin
+      accepted_q <= accepted_q + {10'd0, beat_flits};
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || lc_flush || !lc_link_up)
+      {1'b0, 12'(accepted_q - rb_oldest)} <= {2'b00, window_eff})
+  else $error("window exceeded: N %0d O %0d W %0d", accepted_q, rb_oldest, window_eff);
+
+  // REPLAY BUFFER WRITES
+  // Every number is written once, in order from 0 after a flush.
+  logic [11:0] written_q;
+  wire  [11:0] wr_seq0 = sp_rb_wr_seq[11:0];
+  wire  [11:0] wr_seq1 = sp_rb_wr_seq[23:12];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_q <= 12'd0;
+    end else if (lc_flush) begin
+      written_q <= 12'd0;
+    end else begin
+      written_q <= written_q + {11'd0, sp_rb_wr_valid[0]} + {11'd0, sp_rb_wr_valid[1]};
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) sp_rb_wr_valid[1] |-> sp_rb_wr_valid[0])
+  else $error("replay buffer write on port 1 without port 0");
+
+  assert property (@(posedge clk) disable iff (!rst_n || lc_flush)
+      sp_rb_wr_valid[0] |-> wr_seq0 == written_q)
+  else $error("replay buffer write of %0d, expected %0d", wr_seq0, written_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n || lc_flush)
+      sp_rb_wr_valid[1] |-> wr_seq1 == written_q + 12'd1)
+  else $error("replay buffer port 1 write of %0d, expected %0d", wr_seq1, written_q + 12'd1);
+
+  assert property (@(posedge clk) disable iff (!rst_n || lc_flush)
+      sp_next_seq == written_q + {11'd0, sp_rb_wr_valid[0]} + {11'd0, sp_rb_wr_valid[1]})
+  else $error("sp_next_seq %0d does not follow the writes", sp_next_seq);
+
+  assert property (@(posedge clk) disable iff (!rst_n || lc_flush)
+      sp_rb_wr_valid[0] |-> 12'(wr_seq0 - rb_oldest) < 12'd1024)
+  else $error("replay buffer write of %0d outside the window at O %0d", wr_seq0, rb_oldest);
+
+  // FIRST TRANSMISSION ORDER
+  // New flits enter the lane queues in sequence order, and G is the last one.
+  logic [11:0] dispatched_q;
+  wire         first_new = |(data_write & ~data_select) && !first_replay;
+  wire         second_new = |(data_write & data_select) && !second_replay;
+  wire  [11:0] first_seq = first_flit[11:0];
+  wire  [11:0] second_seq = second_flit[11:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dispatched_q <= 12'd0;
+    end else if (lc_flush) begin
+      dispatched_q <= 12'd0;
+    end else begin
+      dispatched_q <= dispatched_q + {11'd0, first_new} + {11'd0, second_new};
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || lc_flush)
+      first_new |-> first_seq == dispatched_q)
+  else $error("new flit %0d dispatched out of order, expected %0d", first_seq, dispatched_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n || lc_flush)
+      second_new |-> second_seq == dispatched_q + {11'd0, first_new})
+  else $error("second new flit %0d dispatched out of order", second_seq);
+
+  assert property (@(posedge clk) disable iff (!rst_n || lc_flush)
+      lane_mark == dispatched_q - 12'd1)
+  else $error("lane mark %0d is not the last new flit dispatched", lane_mark);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      |(data_write & data_select) |-> |(data_write & ~data_select))
+  else $error("second dispatch write without the first");
+
+  assert property (@(posedge clk) disable iff (!rst_n) second_new && !first_new |-> first_replay)
+  else $error("second write is new while the first is neither new nor a replay");
+
+  // LANE QUEUES
+  genvar lane;
+  generate
+    for (lane = 0; lane < NL; lane = lane + 1) begin : g_lane
+      wire [1:0] count = lane_count[2*lane+:2];
+
+      assert property (@(posedge clk) disable iff (!rst_n) count <= 2'd2)
+      else $error("lane %0d queue count %0d", lane, count);
+
+      assert property (@(posedge clk) disable iff (!rst_n)
+          count == 2'd2 |-> !data_write[lane] && !ctrl_write[lane])
+      else $error("lane %0d queue written while full", lane);
+
+      assert property (@(posedge clk) disable iff (!rst_n) !(data_write[lane] && ctrl_write[lane]))
+      else $error("lane %0d written twice in a cycle", lane);
+
+      assert property (@(posedge clk) disable iff (!rst_n)
+          data_write[lane] || ctrl_write[lane] |-> lane_running[lane])
+      else $error("lane %0d written while not running", lane);
+
+      assert property (@(posedge clk) disable iff (!rst_n)
+          data_write[lane] && (data_select[lane] ? second_replay : first_replay) |->
+          lane_replay_ok[lane])
+      else $error("replay on lane %0d, which is not eligible for replays", lane);
+
+      logic [1:0] request_q;  // slot requests one and two cycles back
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          request_q <= 2'b00;
+        end else begin
+          request_q <= {request_q[0], enc_slot_req[lane]};
+        end
+      end
+
+      assert property (@(posedge clk) disable iff (!rst_n) sp_slot_valid[lane] |-> request_q[1])
+      else $error("lane %0d slot valid without a request two cycles earlier", lane);
+    end
+  endgenerate
+
+endmodule
+
+bind gfl_spray gfl_spray_checker #(.NUM_LANES(NUM_LANES)) u_chk (.*);

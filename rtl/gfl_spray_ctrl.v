@@ -1,0 +1,240 @@
+// TX control flits: NAK, INIT and STATUS forming and their lane writes
+module gfl_spray_ctrl #(
+    parameter integer NUM_LANES = 8
+) (
+    clk,
+    rst_n,
+    lc_flush,
+    lc_epoch,
+    lc_init_send,
+    lc_init_echo_valid,
+    lc_init_echo_epoch,
+    lc_init_sender_up,
+    lc_status_send,
+    ex_local_locked,
+    ex_local_healthy,
+    ex_nak_req_valid,
+    sp_nak_req_ready,
+    ex_nak_req_base,
+    ex_nak_req_map,
+    lane_running,
+    lane_replay_ok,
+    lane_count,
+    lane_mark,
+    write_nak,
+    write_init,
+    write_status,
+    ctrl_busy,
+    nak_flit,
+    init_flit,
+    status_flit,
+    sp_ev_nak_tx
+);
+
+  `include "gfl_defs.vh"
+
+  localparam integer NL = NUM_LANES;
+  localparam integer QUEUE_COUNT_W = 2;
+  localparam [QUEUE_COUNT_W-1:0] QUEUE_DEPTH = 2;
+  localparam integer INIT_FIELDS_W = 6;
+  localparam integer STATUS_FIELDS_W = 2 * GFL_STATUS_MASK_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire lc_flush;
+  input wire [GFL_EPOCH_W-1:0] lc_epoch;
+  input wire lc_init_send;
+  input wire lc_init_echo_valid;
+  input wire [GFL_EPOCH_W-1:0] lc_init_echo_epoch;
+  input wire lc_init_sender_up;
+  input wire lc_status_send;
+  input wire [GFL_STATUS_MASK_W-1:0] ex_local_locked;
+  input wire [GFL_STATUS_MASK_W-1:0] ex_local_healthy;
+  input wire ex_nak_req_valid;
+  output wire sp_nak_req_ready;
+  input wire [GFL_SEQ_W-1:0] ex_nak_req_base;
+  input wire [GFL_NAK_MAP_W-1:0] ex_nak_req_map;
+  input wire [NL-1:0] lane_running;
+  input wire [NL-1:0] lane_replay_ok;
+  input wire [NL*QUEUE_COUNT_W-1:0] lane_count;
+  input wire [GFL_SEQ_W-1:0] lane_mark;
+  output wire [NL-1:0] write_nak;
+  output wire [NL-1:0] write_init;
+  output wire [NL-1:0] write_status;
+  output wire [NL-1:0] ctrl_busy;
+  output wire [GFL_FLIT_W-1:0] nak_flit;
+  output wire [GFL_FLIT_W-1:0] init_flit;
+  output wire [GFL_FLIT_W-1:0] status_flit;
+  output wire sp_ev_nak_tx;
+
+  reg     [NL-1:0] room;
+  integer          lane;
+
+  always @(*) begin
+    for (lane = 0; lane < NL; lane = lane + 1) begin
+      room[lane] = lane_count[lane*QUEUE_COUNT_W+:QUEUE_COUNT_W] != QUEUE_DEPTH;
+    end
+  end
+
+  // NAK REQUEST
+  reg                      nak_pending_q;
+  reg  [    GFL_SEQ_W-1:0] nak_base_q;
+  reg  [GFL_NAK_MAP_W-1:0] nak_map_q;
+  reg  [           NL-1:0] nak_lane_q;  // lane chosen for the pending NAK
+  reg  [           NL-1:0] nak_from_q;
+
+  wire                     nak_accept = ex_nak_req_valid && sp_nak_req_ready;
+  wire                     nak_written = |write_nak;
+
+  assign sp_nak_req_ready = !nak_pending_q && !lc_flush;
+
+  always @(posedge clk) begin
+    if (nak_accept) begin
+      nak_base_q <= ex_nak_req_base;
+      nak_map_q  <= ex_nak_req_map;
+    end
+  end
+
+  // The NAK keeps its lane while it waits, and dispatch leaves that lane
+  // alone, so a stream of replays can't take every free entry first. A lane
+  // with room is preferred when the choice is made.
+  wire [NL-1:0] nak_eligible = lane_replay_ok & lane_running;
+  wire [NL-1:0] nak_roomy = nak_eligible & room;
+  wire [NL-1:0] nak_choices = (|nak_roomy) ? nak_roomy : nak_eligible;
+  wire [NL-1:0] nak_upper = nak_choices & nak_from_q;
+  wire [NL-1:0] nak_pick = (|nak_upper) ? (nak_upper & (~nak_upper + 1'b1)) :
+      (nak_choices & (~nak_choices + 1'b1));
+  wire nak_keep = nak_pending_q && (|(nak_lane_q & nak_eligible));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nak_pending_q <= 1'b0;
+      nak_lane_q    <= {NL{1'b0}};
+      nak_from_q    <= {NL{1'b1}};
+    end else if (lc_flush) begin
+      nak_pending_q <= 1'b0;
+      nak_lane_q    <= {NL{1'b0}};
+      nak_from_q    <= {NL{1'b1}};
+    end else begin
+      if (nak_accept) begin
+        nak_pending_q <= 1'b1;
+      end else if (nak_written) begin
+        nak_pending_q <= 1'b0;
+      end
+      if (!nak_keep || nak_written) begin
+        nak_lane_q <= nak_pick;
+      end
+      if (nak_written) begin
+        nak_from_q <= ~(write_nak | (write_nak - 1'b1));
+      end
+    end
+  end
+
+  // INIT AND STATUS BROADCAST
+  // A pulse marks every running lane. A lane still holding an unsent copy
+  // keeps one, which then carries the newer fields.
+  reg  [             NL-1:0] init_pending_q;
+  reg  [             NL-1:0] status_pending_q;
+  reg  [  INIT_FIELDS_W-1:0] init_fields_q;
+  reg  [STATUS_FIELDS_W-1:0] status_fields_q;
+
+  wire                       init_pulse = lc_init_send && !lc_flush;
+  wire                       status_pulse = lc_status_send && !lc_flush;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_pending_q   <= {NL{1'b0}};
+      status_pending_q <= {NL{1'b0}};
+    end else if (lc_flush) begin
+      init_pending_q   <= {NL{1'b0}};
+      status_pending_q <= {NL{1'b0}};
+    end else begin
+      init_pending_q <= (init_pending_q & ~write_init & lane_running) |
+          (lane_running & {NL{init_pulse}});
+      status_pending_q <= (status_pending_q & ~write_status & lane_running) |
+          (lane_running & {NL{status_pulse}});
+    end
+  end
+
+  always @(posedge clk) begin
+    if (init_pulse) begin
+      init_fields_q <= {lc_init_sender_up, lc_init_echo_epoch, lc_init_echo_valid, lc_epoch};
+    end
+    if (status_pulse) begin
+      status_fields_q <= {ex_local_healthy, ex_local_locked};
+    end
+  end
+
+  // LANE WRITES
+  // One control flit per lane and cycle, NAK first, then INIT, then STATUS.
+  wire [NL-1:0] ctrl_room = room & lane_running & {NL{!lc_flush}};
+
+  assign write_nak = nak_lane_q & nak_eligible & ctrl_room & {NL{nak_pending_q}};
+  assign write_init = init_pending_q & ctrl_room & ~write_nak;
+  assign write_status = status_pending_q & ctrl_room & ~write_nak & ~init_pending_q;
+
+  // Lanes kept free of data for a waiting control flit
+  assign ctrl_busy = (nak_lane_q & {NL{nak_pending_q}}) | init_pending_q | status_pending_q;
+
+  // FLIT BODIES
+  // The seq field carries the mark, but the CRC is taken with seq zero
+  // because the slot stage folds the mark in with the ack and epoch.
+  localparam [GFL_SEQ_W-1:0] SEQ_ZERO = {GFL_SEQ_W{1'b0}};
+  localparam [GFL_HDR_W-GFL_SEQ_W-1:0] NAK_HDR_HIGH = {
+    2'b00, 2'b00, 1'b0, GFL_TYPE_NAK, {GFL_SEQ_W{1'b0}}
+  };
+  localparam [GFL_HDR_W-GFL_SEQ_W-1:0] INIT_HDR_HIGH = {
+    2'b00, 2'b00, 1'b0, GFL_TYPE_INIT, {GFL_SEQ_W{1'b0}}
+  };
+  localparam [GFL_HDR_W-GFL_SEQ_W-1:0] STATUS_HDR_HIGH = {
+    2'b00, 2'b00, 1'b0, GFL_TYPE_STATUS, {GFL_SEQ_W{1'b0}}
+  };
+  localparam integer NAK_GAP_W = GFL_NAK_MAP_LSB - GFL_SEQ_W;
+  localparam integer NAK_TAIL_W = GFL_PAYLOAD_W - GFL_NAK_MAP_LSB - GFL_NAK_MAP_W;
+
+  wire [GFL_PAYLOAD_W-1:0] nak_payload = {
+    {NAK_TAIL_W{1'b0}}, nak_map_q, {NAK_GAP_W{1'b0}}, nak_base_q
+  };
+  wire [GFL_PAYLOAD_W-1:0] init_payload = {{(GFL_PAYLOAD_W - INIT_FIELDS_W) {1'b0}}, init_fields_q};
+  wire [GFL_PAYLOAD_W-1:0] status_payload = {
+    {(GFL_PAYLOAD_W - STATUS_FIELDS_W) {1'b0}}, status_fields_q
+  };
+  wire [GFL_CRC_W-1:0] nak_crc;
+  wire [GFL_CRC_W-1:0] init_crc;
+  wire [GFL_CRC_W-1:0] status_crc;
+
+  // Most inputs of these engines are constant, and synthesis trims them to
+  // the field bits.
+  gfl_crc32 u_nak_crc (
+      .data({nak_payload, NAK_HDR_HIGH, SEQ_ZERO}),
+      .crc (nak_crc)
+  );
+
+  gfl_crc32 u_init_crc (
+      .data({init_payload, INIT_HDR_HIGH, SEQ_ZERO}),
+      .crc (init_crc)
+  );
+
+  gfl_crc32 u_status_crc (
+      .data({status_payload, STATUS_HDR_HIGH, SEQ_ZERO}),
+      .crc (status_crc)
+  );
+
+  assign nak_flit = {nak_crc, nak_payload, NAK_HDR_HIGH, lane_mark};
+  assign init_flit = {init_crc, init_payload, INIT_HDR_HIGH, lane_mark};
+  assign status_flit = {status_crc, status_payload, STATUS_HDR_HIGH, lane_mark};
+
+  // EVENTS
+  reg ev_nak_tx_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ev_nak_tx_q <= 1'b0;
+    end else begin
+      ev_nak_tx_q <= nak_written && !lc_flush;
+    end
+  end
+
+  assign sp_ev_nak_tx = ev_nak_tx_q;
+
+endmodule

@@ -1,0 +1,270 @@
+// TX dispatch: lane eligibility, weighted deficit lane choice and the lane mark
+module gfl_spray_dispatch #(
+    parameter integer NUM_LANES = 8
+) (
+    clk,
+    rst_n,
+    lc_flush,
+    cfg_lane_tx_en,
+    cfg_lane_data_en,
+    cfg_lane_rate,
+    cfg_lane_rst,
+    ex_far_locked,
+    ex_far_healthy,
+    enc_slot_req,
+    lane_count,
+    ctrl_busy,
+    new_count,
+    new_flit,
+    new_pop,
+    rb_rp_valid,
+    sp_rb_rp_ready,
+    rb_rp_flit,
+    lane_running,
+    lane_replay_ok,
+    data_write,
+    data_select,
+    first_flit,
+    first_replay,
+    second_flit,
+    second_replay,
+    lane_mark,
+    sp_ev_replay_flits
+);
+
+  `include "gfl_defs.vh"
+
+  localparam integer NL = NUM_LANES;
+  localparam integer QUEUE_COUNT_W = 2;
+  localparam integer BUF_COUNT_W = 4;
+  localparam integer DEFICIT_W = 2;
+  localparam [QUEUE_COUNT_W-1:0] QUEUE_DEPTH = 2;
+  localparam [DEFICIT_W-1:0] WEIGHT_PAM4 = 2;
+  localparam [DEFICIT_W-1:0] WEIGHT_NRZ = 1;
+
+  input wire clk;
+  input wire rst_n;
+  input wire lc_flush;
+  input wire [NL-1:0] cfg_lane_tx_en;
+  input wire [NL-1:0] cfg_lane_data_en;
+  input wire [NL-1:0] cfg_lane_rate;
+  input wire [NL-1:0] cfg_lane_rst;
+  input wire [GFL_STATUS_MASK_W-1:0] ex_far_locked;
+  input wire [GFL_STATUS_MASK_W-1:0] ex_far_healthy;
+  input wire [NL-1:0] enc_slot_req;
+  input wire [NL*QUEUE_COUNT_W-1:0] lane_count;
+  input wire [NL-1:0] ctrl_busy;  // lanes held for a waiting control flit
+  input wire [BUF_COUNT_W-1:0] new_count;
+  input wire [2*GFL_FLIT_W-1:0] new_flit;
+  output wire [1:0] new_pop;
+  input wire [2-1:0] rb_rp_valid;
+  output wire [2-1:0] sp_rb_rp_ready;
+  input wire [2*GFL_FLIT_W-1:0] rb_rp_flit;
+  output wire [NL-1:0] lane_running;
+  output wire [NL-1:0] lane_replay_ok;
+  output wire [NL-1:0] data_write;
+  output wire [NL-1:0] data_select;  // 1 takes the second flit
+  output wire [GFL_FLIT_W-1:0] first_flit;
+  output wire first_replay;
+  output wire [GFL_FLIT_W-1:0] second_flit;
+  output wire second_replay;
+  output wire [GFL_SEQ_W-1:0] lane_mark;  // G
+  output wire [1:0] sp_ev_replay_flits;
+
+  // LANE PICK
+  function automatic [NL-1:0] lowest;
+    input [NL-1:0] mask;
+    begin
+      lowest = mask & (~mask + 1'b1);
+    end
+  endfunction
+
+  // Round robin from the pointer, which is held as the set of lanes at or after it
+  function automatic [NL-1:0] rotate_pick;
+    input [NL-1:0] mask;
+    input [NL-1:0] from;
+    begin
+      rotate_pick = (|(mask & from)) ? lowest(mask & from) : lowest(mask);
+    end
+  endfunction
+
+  // Lanes whose slot is due with an empty queue go first, then lanes with deficit left
+  function automatic [NL-1:0] tier_pick;
+    input [NL-1:0] mask;
+    input [NL-1:0] due;
+    input [NL-1:0] left;
+    input [NL-1:0] from;
+    begin
+      if (|(mask & due)) begin
+        tier_pick = rotate_pick(mask & due, from);
+      end else if (|(mask & left)) begin
+        tier_pick = rotate_pick(mask & left, from);
+      end else begin
+        tier_pick = rotate_pick(mask, from);
+      end
+    end
+  endfunction
+
+  // ELIGIBILITY
+  reg  [NL-1:0] running_q;
+  reg  [NL-1:0] new_ok_q;
+  reg  [NL-1:0] replay_ok_q;
+  reg  [NL-1:0] nrz_q;
+
+  wire [NL-1:0] running = cfg_lane_tx_en & ~cfg_lane_rst;
+  wire [NL-1:0] far_locked = running & ex_far_locked[NL-1:0];
+  wire [NL-1:0] far_healthy = far_locked & ex_far_healthy[NL-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_q   <= {NL{1'b0}};
+      new_ok_q    <= {NL{1'b0}};
+      replay_ok_q <= {NL{1'b0}};
+      nrz_q       <= {NL{1'b0}};
+    end else begin
+      running_q   <= running;
+      new_ok_q    <= far_locked & cfg_lane_data_en;
+      replay_ok_q <= (|far_healthy) ? far_healthy : far_locked;
+      nrz_q       <= cfg_lane_rate;
+    end
+  end
+
+  assign lane_running   = running_q;
+  assign lane_replay_ok = replay_ok_q;
+
+  // FREE LANES
+  reg     [NL-1:0] room;
+  reg     [NL-1:0] empty;
+  integer          lane;
+
+  always @(*) begin
+    for (lane = 0; lane < NL; lane = lane + 1) begin
+      room[lane]  = lane_count[lane*QUEUE_COUNT_W+:QUEUE_COUNT_W] != QUEUE_DEPTH;
+      empty[lane] = lane_count[lane*QUEUE_COUNT_W+:QUEUE_COUNT_W] == {QUEUE_COUNT_W{1'b0}};
+    end
+  end
+
+  wire [NL-1:0] credit;  // lanes with deficit left
+  reg [NL-1:0] from_q;
+
+  wire [NL-1:0] free = running_q & room & ~ctrl_busy & {NL{!lc_flush}};
+  wire [NL-1:0] urgent = enc_slot_req & empty;
+  wire [NL-1:0] replay_mask = replay_ok_q & free;
+  wire [NL-1:0] new_mask = new_ok_q & free;
+
+  // CANDIDATE LANES
+  wire [NL-1:0] replay_first = tier_pick(replay_mask, urgent, credit, from_q);
+  wire [NL-1:0] replay_second = tier_pick(replay_mask & ~replay_first, urgent, credit, from_q);
+  wire [NL-1:0] new_first = tier_pick(new_mask, urgent, credit, from_q);
+  wire [NL-1:0] new_second = tier_pick(new_mask & ~new_first, urgent, credit, from_q);
+  wire [NL-1:0] new_after_replay = tier_pick(new_mask & ~replay_first, urgent, credit, from_q);
+
+  // ORDER OF SERVICE
+  // Replays go ahead of new flits. Each source stays in order, so port 1 and
+  // the second new flit move only behind their first.
+  wire new_avail0 = new_count != {BUF_COUNT_W{1'b0}};
+  wire new_avail1 = new_count > {{(BUF_COUNT_W - 1) {1'b0}}, 1'b1};
+  wire ready0 = |replay_first;
+  wire ready1 = ready0 && (|replay_second);
+  wire take_replay0 = rb_rp_valid[0] && ready0;
+  wire take_replay1 = take_replay0 && rb_rp_valid[1] && ready1;
+  wire take_new_after = take_replay0 && !take_replay1 && new_avail0 && (|new_after_replay);
+  wire take_new0 = !take_replay0 && new_avail0 && (|new_first);
+  wire take_new1 = take_new0 && new_avail1 && (|new_second);
+
+  wire [NL-1:0] first_lane = take_replay0 ? replay_first : (take_new0 ? new_first : {NL{1'b0}});
+  wire [          NL-1:0] second_lane = take_replay1 ? replay_second :
+      (take_new_after ? new_after_replay : (take_new1 ? new_second : {NL{1'b0}}));
+
+  assign data_write     = first_lane | second_lane;
+  assign data_select    = second_lane;
+  assign sp_rb_rp_ready = {ready1, ready0};
+  assign new_pop        = {1'b0, take_new0 || take_new_after} + {1'b0, take_new1};
+
+  // FLIT SELECTION
+  wire [GFL_FLIT_W-1:0] new_flit0 = new_flit[0+:GFL_FLIT_W];
+  wire [GFL_FLIT_W-1:0] new_flit1 = new_flit[GFL_FLIT_W+:GFL_FLIT_W];
+  wire [GFL_FLIT_W-1:0] replay_flit0 = rb_rp_flit[0+:GFL_FLIT_W];
+  wire [GFL_FLIT_W-1:0] replay_flit1 = rb_rp_flit[GFL_FLIT_W+:GFL_FLIT_W];
+
+  assign first_flit    = take_replay0 ? replay_flit0 : new_flit0;
+  assign first_replay  = take_replay0;
+  assign second_flit   = take_replay1 ? replay_flit1 : (take_replay0 ? new_flit0 : new_flit1);
+  assign second_replay = take_replay1;
+
+  // LANE MARK
+  // G follows the newest first transmission written into any lane queue.
+  reg  [GFL_SEQ_W-1:0] mark_q;
+  wire [GFL_SEQ_W-1:0] new_seq0 = new_flit0[GFL_HDR_SEQ_LSB+:GFL_SEQ_W];
+  wire [GFL_SEQ_W-1:0] new_seq1 = new_flit1[GFL_HDR_SEQ_LSB+:GFL_SEQ_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_q <= GFL_SEQ_NONE;
+    end else if (lc_flush) begin
+      mark_q <= GFL_SEQ_NONE;
+    end else if (take_new1) begin
+      mark_q <= new_seq1;
+    end else if (take_new0 || take_new_after) begin
+      mark_q <= new_seq0;
+    end
+  end
+
+  assign lane_mark = mark_q;
+
+  // DEFICITS
+  // Every lane is topped up to its weight once no lane with room has deficit left.
+  wire [NL-1:0] picked = first_lane | second_lane;
+  wire [NL-1:0] last_pick = (|second_lane) ? second_lane : first_lane;
+  wire [NL-1:0] credit_after;
+  wire refill = !(|((replay_mask | new_mask) & credit_after));
+
+  genvar lane_index;
+  generate
+    for (lane_index = 0; lane_index < NL; lane_index = lane_index + 1) begin : g_deficit
+      reg [DEFICIT_W-1:0] deficit_q;
+      wire [DEFICIT_W-1:0] deficit_after = (picked[lane_index] && credit[lane_index]) ?
+          deficit_q - 1'b1 : deficit_q;
+
+      assign credit[lane_index] = deficit_q != {DEFICIT_W{1'b0}};
+      assign credit_after[lane_index] = deficit_after != {DEFICIT_W{1'b0}};
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          deficit_q <= {DEFICIT_W{1'b0}};
+        end else if (lc_flush) begin
+          deficit_q <= {DEFICIT_W{1'b0}};
+        end else if (refill) begin
+          deficit_q <= nrz_q[lane_index] ? WEIGHT_NRZ : WEIGHT_PAM4;
+        end else begin
+          deficit_q <= deficit_after;
+        end
+      end
+    end
+  endgenerate
+
+  // ROUND ROBIN POINTER
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      from_q <= {NL{1'b1}};
+    end else if (lc_flush) begin
+      from_q <= {NL{1'b1}};
+    end else if (|picked) begin
+      from_q <= ~(last_pick | (last_pick - 1'b1));
+    end
+  end
+
+  // EVENTS
+  reg [1:0] ev_replay_flits_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ev_replay_flits_q <= 2'd0;
+    end else begin
+      ev_replay_flits_q <= {1'b0, take_replay0} + {1'b0, take_replay1};
+    end
+  end
+
+  assign sp_ev_replay_flits = ev_replay_flits_q;
+
+endmodule

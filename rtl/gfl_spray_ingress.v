@@ -1,0 +1,245 @@
+// TX ingress: sequence numbers, window, CRC engines and the new-flit buffer
+module gfl_spray_ingress (
+    clk,
+    rst_n,
+    lc_flush,
+    lc_link_up,
+    lc_epoch,
+    s_axis_tvalid,
+    s_axis_tready,
+    s_axis_tdata,
+    s_axis_tuser,
+    cfg_window,
+    rb_oldest,
+    sp_rb_wr_valid,
+    sp_rb_wr_seq,
+    sp_rb_wr_flit,
+    sp_next_seq,
+    new_count,
+    new_flit,
+    new_pop,
+    sp_ev_tx_flits
+);
+
+  `include "gfl_defs.vh"
+
+  localparam integer BUF_DEPTH = 8;
+  localparam integer BUF_PTR_W = 3;
+  localparam integer BUF_COUNT_W = 4;
+  localparam [GFL_WINDOW_W-1:0] WINDOW_MIN = 2;
+  localparam [BUF_COUNT_W:0] BUF_ROOM_NEEDED = BUF_DEPTH[BUF_COUNT_W:0] - GFL_SLOTS[BUF_COUNT_W:0];
+  localparam [GFL_SEQ_W:0] WINDOW_BEAT = GFL_SLOTS[GFL_SEQ_W:0];
+
+  input wire clk;
+  input wire rst_n;
+  input wire lc_flush;
+  input wire lc_link_up;
+  input wire [GFL_EPOCH_W-1:0] lc_epoch;
+  input wire s_axis_tvalid;
+  output wire s_axis_tready;
+  input wire [GFL_CLIENT_W-1:0] s_axis_tdata;
+  input wire [GFL_SLOTS-1:0] s_axis_tuser;
+  input wire [GFL_WINDOW_W-1:0] cfg_window;
+  input wire [GFL_SEQ_W-1:0] rb_oldest;
+  output wire [2-1:0] sp_rb_wr_valid;
+  output wire [2*GFL_SEQ_W-1:0] sp_rb_wr_seq;
+  output wire [2*GFL_FLIT_W-1:0] sp_rb_wr_flit;
+  output wire [GFL_SEQ_W-1:0] sp_next_seq;
+  output wire [BUF_COUNT_W-1:0] new_count;  // flits waiting for dispatch
+  output wire [2*GFL_FLIT_W-1:0] new_flit;  // oldest two, older in the low half
+  input wire [1:0] new_pop;  // flits dispatch takes this cycle, 0 to 2
+  output wire [1:0] sp_ev_tx_flits;
+
+  // ACCEPTANCE
+  reg tready_q;
+  reg [GFL_SEQ_W-1:0] next_seq_q;  // N
+
+  wire accept = s_axis_tvalid && s_axis_tready;
+  wire [1:0] accept_count = accept ? ({1'b0, s_axis_tuser[0]} + {1'b0, s_axis_tuser[1]}) : 2'd0;
+  wire [GFL_SEQ_W-1:0] next_seq_d = next_seq_q + {{(GFL_SEQ_W - 2) {1'b0}}, accept_count};
+
+  assign s_axis_tready = tready_q && lc_link_up && !lc_flush;
+
+  // INGRESS STAGE
+  reg [              1:0] in_valid_q;
+  reg [    GFL_SEQ_W-1:0] in_seq_q;
+  reg [  GFL_EPOCH_W-1:0] in_epoch_q;
+  reg [GFL_PAYLOAD_W-1:0] in_payload0_q;
+  reg [GFL_PAYLOAD_W-1:0] in_payload1_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_seq_q <= {GFL_SEQ_W{1'b0}};
+      in_valid_q <= 2'b00;
+    end else if (lc_flush) begin
+      next_seq_q <= {GFL_SEQ_W{1'b0}};
+      in_valid_q <= 2'b00;
+    end else begin
+      next_seq_q <= next_seq_d;
+      in_valid_q <= accept ? {&s_axis_tuser, |s_axis_tuser} : 2'b00;
+    end
+  end
+
+  // A beat with only slot 1 valid moves it to port 0, so port 0 always holds the older flit
+  always @(posedge clk) begin
+    if (accept) begin
+      in_seq_q <= next_seq_q;
+      in_epoch_q <= lc_epoch;
+      in_payload0_q <= s_axis_tuser[0] ? s_axis_tdata[GFL_PAYLOAD_W-1:0] :
+          s_axis_tdata[GFL_CLIENT_W-1:GFL_PAYLOAD_W];
+      in_payload1_q <= s_axis_tdata[GFL_CLIENT_W-1:GFL_PAYLOAD_W];
+    end
+  end
+
+  // CRC ENGINES
+  wire [GFL_SEQ_W-1:0] in_seq1 = in_seq_q + 1'b1;
+  wire [GFL_HDR_W-1:0] in_hdr0 = {
+    2'b00, in_epoch_q, 1'b0, GFL_TYPE_DATA, {GFL_SEQ_W{1'b0}}, in_seq_q
+  };
+  wire [GFL_HDR_W-1:0] in_hdr1 = {
+    2'b00, in_epoch_q, 1'b0, GFL_TYPE_DATA, {GFL_SEQ_W{1'b0}}, in_seq1
+  };
+  wire [GFL_CRC_DATA_W-1:0] in_data0 = {in_payload0_q, in_hdr0};
+  wire [GFL_CRC_DATA_W-1:0] in_data1 = {in_payload1_q, in_hdr1};
+  wire [GFL_CRC_W-1:0] in_crc0;
+  wire [GFL_CRC_W-1:0] in_crc1;
+
+  gfl_crc32 u_crc0 (
+      .data(in_data0),
+      .crc (in_crc0)
+  );
+
+  gfl_crc32 u_crc1 (
+      .data(in_data1),
+      .crc (in_crc1)
+  );
+
+  // NEW-FLIT BUFFER
+  // Held as one flat register rather than an array, so synthesis keeps it in
+  // flops instead of asking for a memory macro.
+  reg [BUF_DEPTH*GFL_FLIT_W-1:0] buf_q;
+
+  function automatic [GFL_FLIT_W-1:0] buf_read;
+    input [BUF_DEPTH*GFL_FLIT_W-1:0] entries;
+    input [BUF_PTR_W-1:0] index;
+    integer slot;
+    begin
+      buf_read = entries[0+:GFL_FLIT_W];
+      for (slot = 1; slot < BUF_DEPTH; slot = slot + 1) begin
+        if (index == slot[BUF_PTR_W-1:0]) begin
+          buf_read = entries[slot*GFL_FLIT_W+:GFL_FLIT_W];
+        end
+      end
+    end
+  endfunction
+
+  reg [BUF_PTR_W-1:0] buf_wr_ptr_q;
+  reg [BUF_PTR_W-1:0] buf_rd_ptr_q;
+  reg [BUF_COUNT_W-1:0] buf_count_q;
+
+  wire [1:0] push_count = lc_flush ? 2'd0 : ({1'b0, in_valid_q[0]} + {1'b0, in_valid_q[1]});
+  wire [BUF_PTR_W-1:0] buf_wr_ptr1 = buf_wr_ptr_q + 1'b1;
+  wire [BUF_PTR_W-1:0] buf_rd_ptr1 = buf_rd_ptr_q + 1'b1;
+  wire [   BUF_COUNT_W-1:0] buf_count_d = buf_count_q + {{(BUF_COUNT_W - 2) {1'b0}}, push_count} -
+      {{(BUF_COUNT_W - 2) {1'b0}}, new_pop};
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < BUF_DEPTH; entry = entry + 1) begin : g_buf
+      localparam [BUF_PTR_W-1:0] INDEX = entry;
+      wire write0 = in_valid_q[0] && (buf_wr_ptr_q == INDEX);
+      wire write1 = in_valid_q[1] && (buf_wr_ptr1 == INDEX);
+
+      always @(posedge clk) begin
+        if (write0 && !lc_flush) begin
+          buf_q[entry*GFL_FLIT_W+:GFL_FLIT_W] <= {in_crc0, in_data0};
+        end else if (write1 && !lc_flush) begin
+          buf_q[entry*GFL_FLIT_W+:GFL_FLIT_W] <= {in_crc1, in_data1};
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_wr_ptr_q <= {BUF_PTR_W{1'b0}};
+      buf_rd_ptr_q <= {BUF_PTR_W{1'b0}};
+      buf_count_q  <= {BUF_COUNT_W{1'b0}};
+    end else if (lc_flush) begin
+      buf_wr_ptr_q <= {BUF_PTR_W{1'b0}};
+      buf_rd_ptr_q <= {BUF_PTR_W{1'b0}};
+      buf_count_q  <= {BUF_COUNT_W{1'b0}};
+    end else begin
+      buf_wr_ptr_q <= buf_wr_ptr_q + {{(BUF_PTR_W - 2) {1'b0}}, push_count};
+      buf_rd_ptr_q <= buf_rd_ptr_q + {{(BUF_PTR_W - 2) {1'b0}}, new_pop};
+      buf_count_q  <= buf_count_d;
+    end
+  end
+
+  assign new_count = buf_count_q;
+  assign new_flit  = {buf_read(buf_q, buf_rd_ptr1), buf_read(buf_q, buf_rd_ptr_q)};
+
+  // READY FOR THE NEXT BEAT
+  // Space is reserved for the flits still in the ingress stage, because the
+  // CRC stage can't stall. The beat is counted as two flits whatever tuser says.
+  wire [BUF_COUNT_W:0] held_d = {1'b0, buf_count_d} + {{(BUF_COUNT_W - 1) {1'b0}}, accept_count};
+  wire [GFL_SEQ_W-1:0] outstanding_d = next_seq_d - rb_oldest;
+  wire [GFL_WINDOW_W-1:0] window_eff = (cfg_window < WINDOW_MIN) ? WINDOW_MIN : cfg_window;
+  wire window_open_d = ({1'b0, outstanding_d} + WINDOW_BEAT) <= {2'b00, window_eff};
+  wire room_d = held_d <= BUF_ROOM_NEEDED;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tready_q <= 1'b0;
+    end else begin
+      tready_q <= lc_link_up && !lc_flush && window_open_d && room_d;
+    end
+  end
+
+  // REPLAY BUFFER WRITE
+  // The write is presented from the buffer entries just filled, one cycle
+  // after the CRC stage, and sp_next_seq moves on in the same cycle.
+  reg  [           1:0] rb_wr_valid_q;
+  reg  [ BUF_PTR_W-1:0] rb_wr_ptr_q;
+  reg  [ GFL_SEQ_W-1:0] rb_next_seq_q;
+  wire [ BUF_PTR_W-1:0] rb_wr_ptr1 = rb_wr_ptr_q + 1'b1;
+  wire [GFL_FLIT_W-1:0] rb_wr_flit0 = buf_read(buf_q, rb_wr_ptr_q);
+  wire [GFL_FLIT_W-1:0] rb_wr_flit1 = buf_read(buf_q, rb_wr_ptr1);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rb_wr_valid_q <= 2'b00;
+      rb_wr_ptr_q   <= {BUF_PTR_W{1'b0}};
+      rb_next_seq_q <= {GFL_SEQ_W{1'b0}};
+    end else if (lc_flush) begin
+      rb_wr_valid_q <= 2'b00;
+      rb_wr_ptr_q   <= {BUF_PTR_W{1'b0}};
+      rb_next_seq_q <= {GFL_SEQ_W{1'b0}};
+    end else begin
+      rb_wr_valid_q <= in_valid_q;
+      rb_wr_ptr_q   <= buf_wr_ptr_q;
+      rb_next_seq_q <= rb_next_seq_q + {{(GFL_SEQ_W - 2) {1'b0}}, push_count};
+    end
+  end
+
+  assign sp_rb_wr_valid = rb_wr_valid_q & {2{!lc_flush}};
+  assign sp_rb_wr_seq = {
+    rb_wr_flit1[GFL_HDR_SEQ_LSB+:GFL_SEQ_W], rb_wr_flit0[GFL_HDR_SEQ_LSB+:GFL_SEQ_W]
+  };
+  assign sp_rb_wr_flit = {rb_wr_flit1, rb_wr_flit0};
+  assign sp_next_seq = rb_next_seq_q;
+
+  // EVENTS
+  reg [1:0] ev_tx_flits_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ev_tx_flits_q <= 2'd0;
+    end else begin
+      ev_tx_flits_q <= accept_count;
+    end
+  end
+
+  assign sp_ev_tx_flits = ev_tx_flits_q;
+
+endmodule
