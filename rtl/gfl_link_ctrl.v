@@ -81,6 +81,8 @@ module gfl_link_ctrl (
   reg [GFL_TIMER_W-1:0] status_timer_q;  // cycles since the last STATUS
   reg [GFL_TIMER_W-1:0] guard_timer_q;  // cycles since going UP
   reg guard_done_q;
+  reg [GFL_TIMER_W-1:0] rx_guard_timer_q;  // INIT cycles since the re-initialization
+  reg rx_guard_done_q;
   reg [GFL_TIMER_W-1:0] unlocked_timer_q;  // UP cycles with no lane locked
   reg answer_due_q;
   reg [GFL_STATUS_MASK_W-1:0] local_locked_q;
@@ -97,21 +99,27 @@ module gfl_link_ctrl (
   wire in_up = (state_q == GFL_LINK_UP);
 
   // INIT RULES
-  // Until the guard time after going UP has passed, an INIT that does not echo
-  // our epoch may be a late copy from a slow lane, so it is answered, not acted on.
+  // After a re-initialization every INIT is ignored for the guard time, because
+  // an echo of our old epoch can still be on its way and would take us UP
+  // with a peer that never saw the new session.
+  wire init_in_init = in_init && ex_init_rx_valid && rx_guard_done_q;
+  wire init_in_up = in_up && ex_init_rx_valid;
   wire rx_new_epoch = (ex_init_rx_epoch != peer_epoch_q);
   wire rx_echo_ok = ex_init_rx_echo_valid && (ex_init_rx_echo_epoch == epoch_q);
-  wire init_in_up = in_up && ex_init_rx_valid;
+  wire rx_wrong_echo = ex_init_rx_echo_valid && !rx_echo_ok;
 
-  wire go_up = in_init && ex_init_rx_valid && rx_echo_ok;
-  wire reinit_new_epoch = init_in_up && rx_new_epoch;
-  wire reinit_no_echo = init_in_up && !rx_new_epoch && guard_done_q && !rx_echo_ok;
-  wire answer_init = init_in_up && !rx_new_epoch && !reinit_no_echo && !ex_init_rx_sender_up;
+  // In UP, an INIT that doesn't fit the session is ignored until the guard time
+  // after going UP has passed, since it can be a late copy from a slow lane.
+  wire rx_bad = rx_new_epoch || !ex_init_rx_echo_valid || (rx_wrong_echo && ex_init_rx_sender_up);
+
+  wire go_up = init_in_init && rx_echo_ok;
+  wire reinit_bad_init = init_in_up && rx_bad && guard_done_q;
+  wire answer_init = init_in_up && !rx_bad && !ex_init_rx_sender_up;
 
   // RE-INITIALIZATION
   wire link_rst_rise = cfg_link_rst && !link_rst_q;
   wire reinit_no_lock = in_up && !al_any_locked && (unlocked_timer_q >= cfg_linkdown_timeout);
-  wire reinit = link_rst_rise || reinit_new_epoch || reinit_no_echo || reinit_no_lock;
+  wire reinit = link_rst_rise || reinit_bad_init || reinit_no_lock;
 
   // CONTROL FLIT REQUESTS
   wire init_due = (init_timer_q >= cfg_init_period);
@@ -160,7 +168,7 @@ module gfl_link_ctrl (
           flush_q <= 1'b0;
         end
       end else if (in_init) begin
-        if (ex_init_rx_valid) begin
+        if (init_in_init) begin
           peer_epoch_q <= ex_init_rx_epoch;
           peer_valid_q <= 1'b1;
         end
@@ -221,6 +229,8 @@ module gfl_link_ctrl (
     if (!rst_n) begin
       guard_timer_q    <= {GFL_TIMER_W{1'b0}};
       guard_done_q     <= 1'b0;
+      rx_guard_timer_q <= {GFL_TIMER_W{1'b0}};
+      rx_guard_done_q  <= 1'b0;
       unlocked_timer_q <= {GFL_TIMER_W{1'b0}};
     end else begin
       if (!in_up || reinit) begin
@@ -231,6 +241,17 @@ module gfl_link_ctrl (
           guard_done_q <= 1'b1;
         end else begin
           guard_timer_q <= guard_timer_q + 1'b1;
+        end
+      end
+
+      if (!in_init || reinit) begin
+        rx_guard_timer_q <= {GFL_TIMER_W{1'b0}};
+        rx_guard_done_q  <= in_up && !reinit;
+      end else if (!rx_guard_done_q) begin
+        if (rx_guard_timer_q >= cfg_init_guard) begin
+          rx_guard_done_q <= 1'b1;
+        end else begin
+          rx_guard_timer_q <= rx_guard_timer_q + 1'b1;
         end
       end
 

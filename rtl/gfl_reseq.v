@@ -45,7 +45,6 @@ module gfl_reseq (
   localparam integer COUNT_W = 3;  // holds 0 to BUFFER_DEPTH
   localparam integer DIST_TOP_W = GFL_SEQ_W - GFL_WIN_IDX_W;
   localparam [DIST_TOP_W-1:0] DIST_AHEAD = 2'b00;  // [E, E+1024)
-  localparam [DIST_TOP_W-1:0] DIST_BEHIND = 2'b11;  // [E-1024, E)
   localparam [GFL_SEQ_W-1:0] SEQ_ONE = 1;
   localparam [GFL_WIN_IDX_W-1:0] INDEX_ONE = 1;
   localparam [GFL_BANK_W-1:0] BANK_ONE = 1;
@@ -77,7 +76,9 @@ module gfl_reseq (
   wire [DIST_TOP_W-1:0] wr_top1 = wr_seq1[GFL_SEQ_W-1-:DIST_TOP_W] - expected_top -
       {{(DIST_TOP_W - 1) {1'b0}}, wr_seq1[GFL_WIN_IDX_W-1:0] < expected_index};
   wire [PORTS-1:0] wr_ahead = {wr_top1 == DIST_AHEAD, wr_top0 == DIST_AHEAD};
-  wire [PORTS-1:0] wr_behind = {wr_top1 == DIST_BEHIND, wr_top0 == DIST_BEHIND};
+  // A replay can still be in flight after E has moved more than a window past
+  // it, so the whole half of the sequence space behind E counts as duplicate.
+  wire [PORTS-1:0] wr_behind = {wr_top1[1], wr_top0[1]};
   wire [PORTS-1:0] wr_seen = {
     entered_q[wr_seq1[GFL_WIN_IDX_W-1:0]], entered_q[wr_seq0[GFL_WIN_IDX_W-1:0]]
   };
