@@ -103,32 +103,150 @@ module gfl_rx_extract #(
   output wire ex_ev_nak_rx;
   output wire [11-1:0] ex_ev_lost;
 
-  assign ex_rs_wr_valid = 0;
-  assign ex_rs_wr_seq = 0;
-  assign ex_rs_wr_payload = 0;
-  assign ex_peer_ack_valid = 0;
-  assign ex_peer_ack = 0;
-  assign ex_nak_rx_valid = 0;
-  assign ex_nak_rx_base = 0;
-  assign ex_nak_rx_map = 0;
-  assign ex_nak_req_valid = 0;
-  assign ex_nak_req_base = 0;
-  assign ex_nak_req_map = 0;
-  assign ex_far_locked = 0;
-  assign ex_far_healthy = 0;
-  assign ex_local_locked = 0;
-  assign ex_local_healthy = 0;
-  assign ex_lane_healthy = 0;
-  assign ex_lane_id = 0;
-  assign ex_init_rx_valid = 0;
-  assign ex_init_rx_epoch = 0;
-  assign ex_init_rx_echo_valid = 0;
-  assign ex_init_rx_echo_epoch = 0;
-  assign ex_init_rx_sender_up = 0;
-  assign ex_ev_crc_err = 0;
-  assign ex_ev_stale = 0;
-  assign ex_ev_not_up_drop = 0;
-  assign ex_ev_nak_rx = 0;
-  assign ex_ev_lost = 0;
+  localparam integer NL = NUM_LANES;
+  localparam integer SLOT_W = 3;
+
+  // LANE ASSEMBLY AND QUEUES
+  wire [NL-1:0] lane_pop;
+  wire [NL-1:0] lane_head_valid;
+  wire [NL*GFL_FLIT_W-1:0] lane_head_flit;
+  wire [NL*SLOT_W-1:0] lane_head_slot;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < NL; lane = lane + 1) begin : g_lane
+      gfl_rx_lane u_lane (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .cfg_lane_rst(cfg_lane_rst[lane]),
+          .dec_valid   (dec_valid[lane]),
+          .dec_data    (dec_data[lane*GFL_BEAT_W+:GFL_BEAT_W]),
+          .dec_first   (dec_first[lane]),
+          .dec_last    (dec_last[lane]),
+          .dec_clean   (dec_clean[lane]),
+          .dec_uncorr  (dec_uncorr[lane]),
+          .pop         (lane_pop[lane]),
+          .head_valid  (lane_head_valid[lane]),
+          .head_flit   (lane_head_flit[lane*GFL_FLIT_W+:GFL_FLIT_W]),
+          .head_slot   (lane_head_slot[lane*SLOT_W+:SLOT_W])
+      );
+    end
+  endgenerate
+
+  // MERGE
+  wire [1:0] s1_valid;
+  wire [2*GFL_FLIT_W-1:0] s1_flit;
+  wire [2*GFL_LANE_W-1:0] s1_lane;
+
+  gfl_rx_merge #(
+      .NUM_LANES(NL)
+  ) u_merge (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .head_valid(lane_head_valid),
+      .head_flit (lane_head_flit),
+      .head_slot (lane_head_slot),
+      .pop       (lane_pop),
+      .s1_valid  (s1_valid),
+      .s1_flit   (s1_flit),
+      .s1_lane   (s1_lane)
+  );
+
+  // CRC CHECK AND CLASSIFICATION
+  wire [1:0] mark_valid;
+  wire [2*GFL_LANE_W-1:0] mark_lane;
+  wire [2*GFL_SEQ_W-1:0] mark_value;
+
+  gfl_rx_check u_check (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .lc_flush             (lc_flush),
+      .lc_link_up           (lc_link_up),
+      .lc_peer_epoch        (lc_peer_epoch),
+      .lc_peer_epoch_valid  (lc_peer_epoch_valid),
+      .s1_valid             (s1_valid),
+      .s1_flit              (s1_flit),
+      .s1_lane              (s1_lane),
+      .ex_rs_wr_valid       (ex_rs_wr_valid),
+      .ex_rs_wr_seq         (ex_rs_wr_seq),
+      .ex_rs_wr_payload     (ex_rs_wr_payload),
+      .ex_peer_ack_valid    (ex_peer_ack_valid),
+      .ex_peer_ack          (ex_peer_ack),
+      .ex_nak_rx_valid      (ex_nak_rx_valid),
+      .ex_nak_rx_base       (ex_nak_rx_base),
+      .ex_nak_rx_map        (ex_nak_rx_map),
+      .ex_far_locked        (ex_far_locked),
+      .ex_far_healthy       (ex_far_healthy),
+      .ex_init_rx_valid     (ex_init_rx_valid),
+      .ex_init_rx_epoch     (ex_init_rx_epoch),
+      .ex_init_rx_echo_valid(ex_init_rx_echo_valid),
+      .ex_init_rx_echo_epoch(ex_init_rx_echo_epoch),
+      .ex_init_rx_sender_up (ex_init_rx_sender_up),
+      .ex_ev_crc_err        (ex_ev_crc_err),
+      .ex_ev_stale          (ex_ev_stale),
+      .ex_ev_not_up_drop    (ex_ev_not_up_drop),
+      .ex_ev_nak_rx         (ex_ev_nak_rx),
+      .mark_valid           (mark_valid),
+      .mark_lane            (mark_lane),
+      .mark_value           (mark_value)
+  );
+
+  // LANE MARKS AND LOSS DETECTION
+  wire [GFL_WINDOW_MAX-1:0] lost;
+  wire [GFL_WINDOW_MAX-1:0] passed;
+
+  gfl_rx_loss #(
+      .NUM_LANES(NL)
+  ) u_loss (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .lc_flush   (lc_flush),
+      .lc_link_up (lc_link_up),
+      .al_locked  (al_locked),
+      .mark_valid (mark_valid),
+      .mark_lane  (mark_lane),
+      .mark_value (mark_value),
+      .rs_expected(rs_expected),
+      .rs_entered (rs_entered),
+      .lost       (lost),
+      .passed     (passed),
+      .ex_ev_lost (ex_ev_lost)
+  );
+
+  // NAK REQUESTS
+  gfl_rx_nak u_nak (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .lc_flush        (lc_flush),
+      .cfg_nak_period  (cfg_nak_period),
+      .rs_expected     (rs_expected),
+      .rs_entered      (rs_entered),
+      .lost            (lost),
+      .passed          (passed),
+      .ex_nak_req_valid(ex_nak_req_valid),
+      .sp_nak_req_ready(sp_nak_req_ready),
+      .ex_nak_req_base (ex_nak_req_base),
+      .ex_nak_req_map  (ex_nak_req_map)
+  );
+
+  // LANE HEALTH
+  gfl_rx_health #(
+      .NUM_LANES(NL)
+  ) u_health (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg_lane_rst     (cfg_lane_rst),
+      .cfg_health_window(cfg_health_window),
+      .cfg_health_uncorr(cfg_health_uncorr),
+      .al_locked        (al_locked),
+      .dec_valid        (dec_valid),
+      .dec_last         (dec_last),
+      .dec_uncorr       (dec_uncorr),
+      .dec_lane_field   (dec_lane_field),
+      .ex_lane_healthy  (ex_lane_healthy),
+      .ex_lane_id       (ex_lane_id),
+      .ex_local_locked  (ex_local_locked),
+      .ex_local_healthy (ex_local_healthy)
+  );
 
 endmodule

@@ -2,7 +2,6 @@
 rtl/gfl_reset_sync.v
 rtl/gfl_ram_1rw.v
 rtl/gfl_ram_1r1w.v
-rtl/gfl_fifo.v
 rtl/gfl_regs.v
 rtl/gfl_link_ctrl.v
 rtl/gfl_crc32.v
@@ -20,6 +19,13 @@ rtl/gfl_rs_ribm.v
 rtl/gfl_rs_roots.v
 rtl/gfl_rs_forney.v
 rtl/gfl_rs_dec.v
+rtl/gfl_rx_lane.v
+rtl/gfl_rx_merge.v
+rtl/gfl_rx_check.v
+rtl/gfl_rx_thermo.v
+rtl/gfl_rx_loss.v
+rtl/gfl_rx_nak.v
+rtl/gfl_rx_health.v
 rtl/gfl_rx_extract.v
 rtl/gfl_reseq.v
 rtl/gfl_top.v

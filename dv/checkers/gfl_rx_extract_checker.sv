@@ -1,0 +1,340 @@
+// Assertions for the RX flit extractor and its lane queues
+module gfl_rx_lane_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic cfg_lane_rst,
+    input logic dec_valid,
+    input logic [159:0] dec_data,
+    input logic dec_first,
+    input logic dec_last,
+    input logic dec_clean,
+    input logic dec_uncorr,
+    input logic pop,
+    input logic head_valid,
+    input logic [1023:0] head_flit,
+    input logic flit_done,
+    input logic queue_full
+);
+
+  localparam int FLIT_W = 1024;
+  localparam int BEAT_W = 160;
+  localparam int FLITS = 5;
+
+  // QUEUE LIMITS
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) flit_done |-> !queue_full)
+  else $error("lane queue overflow");
+
+  a_pop_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> head_valid)
+  else $error("pop from a lane queue with nothing committed");
+
+  // LANE ORDER
+  // The flits of every codeword are rebuilt here from the decoder beats and
+  // must leave the queue in that order, those of a clean codeword as soon as
+  // their last beat is in and the others after a correctable verdict.
+  logic [FLITS*FLIT_W-1:0] codeword;
+  logic [FLIT_W-1:0] expected[$];
+  logic [FLIT_W-1:0] pending[$];
+  logic in_codeword;
+  int beat_index;
+  logic order_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expected.delete();
+      pending.delete();
+      in_codeword <= 1'b0;
+      beat_index <= 0;
+      order_ok <= 1'b1;
+    end else begin
+      int beat;
+      order_ok <= 1'b1;
+      if (pop && head_valid) begin
+        if (expected.size() == 0 || expected[0] != head_flit) order_ok <= 1'b0;
+        if (expected.size() != 0) void'(expected.pop_front());
+      end
+      if (cfg_lane_rst) begin
+        pending.delete();
+        in_codeword <= 1'b0;
+      end else if (dec_valid && (dec_first || in_codeword)) begin
+        logic [FLITS*FLIT_W-1:0] built;
+        if (dec_first && in_codeword) pending.delete();
+        beat  = dec_first ? 0 : beat_index;
+        built = codeword;
+        if (beat < 32) begin
+          built[beat*BEAT_W+:BEAT_W] = dec_data;
+          for (int k = 0; k < FLITS; k++) begin
+            if (beat * BEAT_W < (k + 1) * FLIT_W && (beat + 1) * BEAT_W >= (k + 1) * FLIT_W) begin
+              if (dec_clean) expected.push_back(built[k*FLIT_W+:FLIT_W]);
+              else pending.push_back(built[k*FLIT_W+:FLIT_W]);
+            end
+          end
+        end
+        codeword <= built;
+        beat_index <= beat + 1;
+        in_codeword <= !(dec_last || beat == 33);
+        if (dec_last) begin
+          if (!dec_uncorr) foreach (pending[i]) expected.push_back(pending[i]);
+          pending.delete();
+        end
+      end
+    end
+  end
+
+  a_lane_order :
+  assert property (@(posedge clk) disable iff (!rst_n) order_ok)
+  else $error("lane queue released a flit out of order or one never received");
+
+endmodule
+
+module gfl_rx_extract_checker #(
+    parameter int NUM_LANES = 8
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic lc_flush,
+    input logic lc_link_up,
+    input logic [1:0] lc_peer_epoch,
+    input logic lc_peer_epoch_valid,
+    input logic [NUM_LANES-1:0] al_locked,
+    input logic [1:0] s1_valid,
+    input logic [2047:0] s1_flit,
+    input logic [5:0] s1_lane,
+    input logic [1:0] mark_valid,
+    input logic [5:0] mark_lane,
+    input logic [1:0] ex_rs_wr_valid,
+    input logic [23:0] ex_rs_wr_seq,
+    input logic [1:0] ex_peer_ack_valid,
+    input logic ex_nak_rx_valid,
+    input logic ex_init_rx_valid,
+    input logic ex_nak_req_valid,
+    input logic sp_nak_req_ready,
+    input logic [11:0] ex_nak_req_base,
+    input logic [511:0] ex_nak_req_map,
+    input logic [11:0] mark_q[NUM_LANES],
+    input logic [NUM_LANES-1:0] marked_q,
+    input logic [1023:0] newly_lost,
+    input logic [10:0] ex_ev_lost
+);
+
+  localparam int NL = NUM_LANES;
+  localparam int FLIT_W = 1024;
+
+  // REFERENCE CRC
+  // Bitwise reflected CRC-32, independent of the generated XOR tables.
+  function automatic logic crc_good(input logic [FLIT_W-1:0] flit);
+    logic [31:0] crc = 32'hffff_ffff;
+    for (int i = 0; i < 992; i++) begin
+      logic feedback = flit[i] ^ crc[0];
+      crc = crc >> 1;
+      if (feedback) crc = crc ^ 32'hedb8_8320;
+    end
+    return (crc ^ 32'hffff_ffff) == flit[1023:992];
+  endfunction
+
+  // MERGE RULES
+  wire [FLIT_W-1:0] flit_first = s1_flit[0+:FLIT_W];
+  wire [FLIT_W-1:0] flit_second = s1_flit[FLIT_W+:FLIT_W];
+  wire [2:0] type_first = flit_first[26:24];
+  wire [2:0] type_second = flit_second[26:24];
+
+  a_merge_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s1_valid == 2'b11 |-> s1_lane[2:0] != s1_lane[5:3])
+  else $error("two flits of one lane merged in one cycle");
+
+  a_merge_single_nak :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s1_valid == 2'b11 |-> !(type_first == 3'd2 && type_second == 3'd2))
+  else $error("two NAK flits merged in one cycle");
+
+  a_merge_single_init :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s1_valid == 2'b11 |-> !(type_first == 3'd4 && type_second == 3'd4))
+  else $error("two INIT flits merged in one cycle");
+
+  a_merge_port_order :
+  assert property (@(posedge clk) disable iff (!rst_n) s1_valid[1] |-> s1_valid[0])
+  else $error("merge port 1 valid without port 0");
+
+  // RESEQUENCER WRITES
+  a_rs_banks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ex_rs_wr_valid == 2'b11 |-> ex_rs_wr_seq[1:0] != ex_rs_wr_seq[13:12])
+  else $error("two resequencer writes in one bank");
+
+  a_rs_packed :
+  assert property (@(posedge clk) disable iff (!rst_n) ex_rs_wr_valid[1] |-> ex_rs_wr_valid[0])
+  else $error("resequencer port 1 written without port 0");
+
+  a_ack_packed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ex_peer_ack_valid[1] |-> ex_peer_ack_valid[0])
+  else $error("peer ack port 1 valid without port 0");
+
+  // GOOD FLITS
+  // What each merged flit may do is worked out here from its CRC, type and
+  // epoch and the link state, and compared with what the extractor does a
+  // cycle later.
+  logic [1:0] allow_mark;
+  logic [1:0] allow_data;
+  logic [1:0] allow_ack;
+  logic [1:0] allow_nak;
+  logic [1:0] allow_init;
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      logic [FLIT_W-1:0] flit;
+      logic good;
+      logic current;
+      logic [2:0] kind;
+      flit = s1_flit[p*FLIT_W+:FLIT_W];
+      good = s1_valid[p] && crc_good(flit);
+      current = good && lc_link_up && lc_peer_epoch_valid && !lc_flush &&
+          flit[29:28] == lc_peer_epoch;
+      kind = flit[26:24];
+      allow_mark[p] = current && (kind == 3'd0 || (kind == 3'd1 && !flit[27]) || kind == 3'd2 ||
+                                  kind == 3'd3);
+      allow_data[p] = current && kind == 3'd1;
+      allow_ack[p] = current && kind <= 3'd3;
+      allow_nak[p] = current && kind == 3'd2;
+      allow_init[p] = good && !lc_flush && kind == 3'd4;
+    end
+  end
+
+  logic [1:0] allow_mark_q;
+  logic [1:0] data_count_q;
+  logic [1:0] ack_count_q;
+  logic nak_q;
+  logic init_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      allow_mark_q <= 2'b00;
+      data_count_q <= 2'd0;
+      ack_count_q <= 2'd0;
+      nak_q <= 1'b0;
+      init_q <= 1'b0;
+    end else begin
+      allow_mark_q <= allow_mark;
+      data_count_q <= 2'(allow_data[0]) + 2'(allow_data[1]);
+      ack_count_q <= 2'(allow_ack[0]) + 2'(allow_ack[1]);
+      nak_q <= |allow_nak;
+      init_q <= |allow_init;
+    end
+  end
+
+  a_mark_good :
+  assert property (@(posedge clk) disable iff (!rst_n) (mark_valid & ~allow_mark_q) == 2'b00)
+  else $error("lane mark update from a flit that may not move a mark");
+
+  a_mark_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) (allow_mark_q & ~mark_valid) == 2'b00)
+  else $error("good flit did not update its lane mark");
+
+  a_data_good :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      2'(ex_rs_wr_valid[0]) + 2'(ex_rs_wr_valid[1]) == data_count_q)
+  else $error("resequencer writes differ from the good DATA flits");
+
+  a_ack_good :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      2'(ex_peer_ack_valid[0]) + 2'(ex_peer_ack_valid[1]) == ack_count_q)
+  else $error("peer acks differ from the good flits that carry one");
+
+  a_nak_good :
+  assert property (@(posedge clk) disable iff (!rst_n) ex_nak_rx_valid == nak_q)
+  else $error("NAK record differs from the good NAK flits");
+
+  a_init_good :
+  assert property (@(posedge clk) disable iff (!rst_n) ex_init_rx_valid == init_q)
+  else $error("INIT record differs from the good INIT flits");
+
+  // LANE MARKS
+  // A mark changes only through an update for its own lane in the cycle
+  // before, and only forward, by less than half the sequence space.
+  logic [11:0] mark_prev[NL];
+  logic [NL-1:0] marked_prev;
+  logic [NL-1:0] hit_prev;
+
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < NL; l++) begin
+      mark_prev[l] <= mark_q[l];
+      hit_prev[l] <= (mark_valid[0] && mark_lane[2:0] == 3'(l)) ||
+          (mark_valid[1] && mark_lane[5:3] == 3'(l));
+    end
+    marked_prev <= marked_q;
+  end
+
+  for (genvar l = 0; l < NL; l++) begin : g_mark
+    wire moved = marked_q[l] && (!marked_prev[l] || mark_q[l] != mark_prev[l]);
+    wire [11:0] step = mark_q[l] - mark_prev[l];
+
+    a_mark_source :
+    assert property (@(posedge clk) disable iff (!rst_n) moved |-> hit_prev[l])
+    else $error("lane %0d mark moved without a good flit", l);
+
+    a_mark_forward :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        moved && marked_prev[l] |-> step < 12'd2048)
+    else $error("lane %0d mark moved backwards", l);
+
+    a_mark_locked :
+    assert property (@(posedge clk) disable iff (!rst_n) marked_q[l] |-> $past(al_locked[l]))
+    else $error("lane %0d marked while unlocked", l);
+  end
+
+  a_marks_flushed :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(lc_flush) |-> marked_q == '0)
+  else $error("lane marks survived a flush");
+
+  // LOSS COUNT
+  logic [10:0] lost_count[4];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < 4; i++) lost_count[i] <= '0;
+    end else begin
+      lost_count[0] <= 11'($countones(newly_lost));
+      for (int i = 1; i < 4; i++) lost_count[i] <= lost_count[i-1];
+    end
+  end
+
+  a_lost_count :
+  assert property (@(posedge clk) disable iff (!rst_n) ex_ev_lost == lost_count[3])
+  else
+    $error("lost count %0d differs from the numbers found lost (%0d)", ex_ev_lost, lost_count[3]);
+
+  a_no_loss_unless_up :
+  assert property (@(posedge clk) disable iff (!rst_n) !lc_link_up || lc_flush |-> newly_lost == '0)
+  else $error("numbers found lost while the link is not UP");
+
+  // NAK REQUESTS
+  logic [523:0] nak_req_prev;
+
+  always_ff @(posedge clk) nak_req_prev <= {ex_nak_req_base, ex_nak_req_map};
+
+  a_nak_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n || lc_flush)
+      ex_nak_req_valid && !sp_nak_req_ready |=>
+      ex_nak_req_valid && {ex_nak_req_base, ex_nak_req_map} == nak_req_prev)
+  else $error("NAK request withdrawn or changed before ready");
+
+  a_nak_req_content :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ex_nak_req_valid |-> ex_nak_req_map != '0 && ex_nak_req_base[4:0] == 5'd0)
+  else $error("NAK request with an empty map or a base off the 32 grid");
+
+endmodule
+
+bind gfl_rx_lane gfl_rx_lane_checker u_chk (.*);
+
+bind gfl_rx_extract gfl_rx_extract_checker #(
+    .NUM_LANES(NUM_LANES)
+) u_chk (
+    .mark_q    (u_loss.mark_q),
+    .marked_q  (u_loss.marked_q),
+    .newly_lost(u_loss.newly_lost),
+    .*
+);

@@ -1,0 +1,148 @@
+// RX lane health windows and received lane IDs
+module gfl_rx_health #(
+    parameter integer NUM_LANES = 8
+) (
+    clk,
+    rst_n,
+    cfg_lane_rst,
+    cfg_health_window,
+    cfg_health_uncorr,
+    al_locked,
+    dec_valid,
+    dec_last,
+    dec_uncorr,
+    dec_lane_field,
+    ex_lane_healthy,
+    ex_lane_id,
+    ex_local_locked,
+    ex_local_healthy
+);
+
+  `include "gfl_defs.vh"
+
+  localparam integer NL = NUM_LANES;
+  localparam integer COUNT_W = 12;  // codewords per window, up to 4095
+  localparam [COUNT_W-1:0] COUNT_ONE = 1;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [NL-1:0] cfg_lane_rst;
+  input wire [COUNT_W-1:0] cfg_health_window;
+  input wire [8-1:0] cfg_health_uncorr;
+  input wire [NL-1:0] al_locked;
+  input wire [NL-1:0] dec_valid;
+  input wire [NL-1:0] dec_last;
+  input wire [NL-1:0] dec_uncorr;
+  // Only the lane ID is read here, the count is the aligner's
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [NL*GFL_LF_W-1:0] dec_lane_field;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output wire [NL-1:0] ex_lane_healthy;
+  output wire [NL*GFL_LANE_W-1:0] ex_lane_id;
+  output wire [GFL_STATUS_MASK_W-1:0] ex_local_locked;
+  output wire [GFL_STATUS_MASK_W-1:0] ex_local_healthy;
+
+  wire [COUNT_W-1:0] uncorr_limit = {{(COUNT_W - 8) {1'b0}}, cfg_health_uncorr};
+
+  reg [NL-1:0] healthy_q;
+  reg [NL-1:0] id_valid_q;
+  reg [GFL_LANE_W-1:0] id_q[0:NL-1];
+
+  genvar lane_index;
+  generate
+    for (lane_index = 0; lane_index < NL; lane_index = lane_index + 1) begin : g_lane
+      // WINDOW COUNTS
+      // The counts survive a loss of lock, so a lane that drops out through an
+      // uncorrectable run comes back unhealthy. A lane soft reset clears them.
+      reg [COUNT_W-1:0] codewords_q;
+      reg [COUNT_W-1:0] uncorr_this_q;
+      reg [COUNT_W-1:0] uncorr_last_q;
+
+      wire codeword_done = dec_valid[lane_index] && dec_last[lane_index];
+      wire [COUNT_W-1:0] uncorr_add = {{(COUNT_W - 1) {1'b0}}, dec_uncorr[lane_index]};
+      wire window_end = (codewords_q + COUNT_ONE >= cfg_health_window);
+      wire [GFL_LANE_W-1:0] field_id =
+          dec_lane_field[lane_index*GFL_LF_W+GFL_LF_LANE_LSB+:GFL_LANE_W];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          codewords_q   <= {COUNT_W{1'b0}};
+          uncorr_this_q <= {COUNT_W{1'b0}};
+          uncorr_last_q <= {COUNT_W{1'b0}};
+        end else if (cfg_lane_rst[lane_index]) begin
+          codewords_q   <= {COUNT_W{1'b0}};
+          uncorr_this_q <= {COUNT_W{1'b0}};
+          uncorr_last_q <= {COUNT_W{1'b0}};
+        end else if (codeword_done) begin
+          if (window_end) begin
+            codewords_q   <= {COUNT_W{1'b0}};
+            uncorr_this_q <= {COUNT_W{1'b0}};
+            uncorr_last_q <= uncorr_this_q + uncorr_add;
+          end else begin
+            codewords_q   <= codewords_q + COUNT_ONE;
+            uncorr_this_q <= uncorr_this_q + uncorr_add;
+          end
+        end
+      end
+
+      // HEALTH AND LANE ID
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          healthy_q[lane_index]  <= 1'b0;
+          id_valid_q[lane_index] <= 1'b0;
+          id_q[lane_index]       <= {GFL_LANE_W{1'b0}};
+        end else begin
+          healthy_q[lane_index] <= al_locked[lane_index] && (uncorr_this_q <= uncorr_limit) &&
+              (uncorr_last_q <= uncorr_limit);
+          if (!al_locked[lane_index]) begin
+            id_valid_q[lane_index] <= 1'b0;
+          end else if (codeword_done && !dec_uncorr[lane_index]) begin
+            id_valid_q[lane_index] <= 1'b1;
+          end
+          if (codeword_done && !dec_uncorr[lane_index]) begin
+            id_q[lane_index] <= field_id;
+          end
+        end
+      end
+
+      assign ex_lane_id[lane_index*GFL_LANE_W+:GFL_LANE_W] = id_q[lane_index];
+    end
+  endgenerate
+
+  // MASKS BY FAR LANE ID
+  reg [GFL_STATUS_MASK_W-1:0] local_locked_q;
+  reg [GFL_STATUS_MASK_W-1:0] local_healthy_q;
+  reg [GFL_STATUS_MASK_W-1:0] locked_by_id;
+  reg [GFL_STATUS_MASK_W-1:0] healthy_by_id;
+  integer lane;
+  integer id;
+
+  always @* begin
+    locked_by_id  = {GFL_STATUS_MASK_W{1'b0}};
+    healthy_by_id = {GFL_STATUS_MASK_W{1'b0}};
+    for (lane = 0; lane < NL; lane = lane + 1) begin
+      for (id = 0; id < GFL_STATUS_MASK_W; id = id + 1) begin
+        if (id_valid_q[lane] && id_q[lane] == id[GFL_LANE_W-1:0]) begin
+          locked_by_id[id]  = locked_by_id[id] | al_locked[lane];
+          healthy_by_id[id] = healthy_by_id[id] | healthy_q[lane];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      local_locked_q  <= {GFL_STATUS_MASK_W{1'b0}};
+      local_healthy_q <= {GFL_STATUS_MASK_W{1'b0}};
+    end else begin
+      local_locked_q  <= locked_by_id;
+      local_healthy_q <= healthy_by_id;
+    end
+  end
+
+  // OUTPUTS
+  assign ex_lane_healthy  = healthy_q;
+  assign ex_local_locked  = local_locked_q;
+  assign ex_local_healthy = local_healthy_q;
+
+endmodule
