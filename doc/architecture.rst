@@ -78,7 +78,7 @@ Units
      - link state, INIT handshake, epochs, flush, INIT and STATUS scheduling
 
 Shared pieces sit in their own files: the RAM wrappers gfl_ram_1rw and
-gfl_ram_1r1w, gfl_fifo, gfl_reset_sync, and the include files gfl_defs.vh
+gfl_ram_1r1w, the reset synchronizer gfl_reset_sync, the CRC-32 tree gfl_crc32, and the include files gfl_defs.vh
 (formats) and gfl_regs.vh (register map). Generated constant tables sit in
 rtl/include beside them, each with its generator in scripts/. NUM_LANES is 8
 in the product and can be set lower for layout runs.
