@@ -8,7 +8,7 @@ RS(544,514) encoder. Its RX half aligns and corrects each lane, checks every
 flit's CRC, puts data flits back in sequence order and hands them to the
 client. Our RX and the far TX form one direction of the link, so the two halves
 of an instance meet only at the ack, NAK and status signals listed under
-`Between the halves`_.
+`Peer acks, NAK records and lane status (gfl_rx_extract to the TX half)`_.
 
 Everything runs on one core clock of 360 MHz, APB included. The PHY wrapper
 owns the gearbox and the clock crossing, so every lane port is synchronous to
@@ -78,10 +78,11 @@ Units
      - link state, INIT handshake, epochs, flush, INIT and STATUS scheduling
 
 Shared pieces sit in their own files: the RAM wrappers gfl_ram_1rw and
-gfl_ram_1r1w, the reset synchronizer gfl_reset_sync, the CRC-32 tree gfl_crc32, and the include files gfl_defs.vh
-(formats) and gfl_regs.vh (register map). Generated constant tables sit in
-rtl/include beside them, each with its generator in scripts/. NUM_LANES is 8
-in the product and can be set lower for layout runs.
+gfl_ram_1r1w, the reset synchronizer gfl_reset_sync, the CRC-32 tree
+gfl_crc32, and the include files gfl_defs.vh (formats) and gfl_regs.vh
+(register map). Generated constant tables sit in rtl/include beside them, each
+with its generator in scripts/. NUM_LANES is 8 in the product and can be set
+lower for layout runs.
 
 Unit interfaces
 ---------------
@@ -91,19 +92,26 @@ Every signal below is synchronous to clk. A signal named after its producer
 rs\_, lc\_ and cfg\_) is driven from a register of that unit unless the row
 says otherwise. Per-lane buses are packed with lane 0 in the low bits. Two-port
 buses (the replay write, replay read, resequencer write and peer ack ports)
-pack port 0 in the low bits, and port 0 always holds the older flit.
+pack port 0 in the low bits, and port 1 is valid only with port 0. On the
+replay write and replay read ports, port 0 holds the older flit. On the
+resequencer write and peer ack ports, port 0 is the merge's first pick, which
+need not be the older.
 
 Flush
 ~~~~~
 
-lc_flush is high for at least one cycle at every re-initialization and for
-the whole of a link soft reset. While it is high, gfl_spray, gfl_replay,
-gfl_rx_extract and gfl_reseq return their link state to the values after
-rst_n: N = O = E = 0, the delivered ack, G, every P and the highest peer ack
-at 4095, every bitmap, timer, queue and pipeline stage empty. A unit accepts
-nothing from its neighbours while lc_flush is high, and a read already issued
-to a RAM is discarded. The only exception is the RX client beat held by the
-resequencer, described in the interface specification.
+lc_flush is high for two cycles at every re-initialization, and for a link
+soft reset from the cycle after LINK_CTRL bit 0 rises until two cycles after
+it falls. While it is high, gfl_spray, gfl_replay, gfl_rx_extract and gfl_reseq
+return their link state to the values after rst_n: N = O = E = 0, the
+delivered ack, G, every P and the highest peer ack at 4095, every bitmap,
+timer, queue and pipeline stage empty. A unit accepts nothing from its
+neighbours while lc_flush is high, and a read already issued to a RAM is
+discarded. gfl_spray ignores lc_init_send and lc_status_send meanwhile, and a
+slot formed meanwhile is a NULL with mark 4095. The RX lane queues of
+gfl_rx_extract are not emptied, but every flit classified while lc_flush is
+high is dropped. The RX client beat held by the resequencer stays, as the
+interface specification describes.
 
 Slot requests (gfl_fec_enc to gfl_spray)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -113,8 +121,12 @@ codeword, in slot order. Exactly two cycles later gfl_spray presents
 sp_slot_flit (the complete flit with ack, epoch, replay flag, mark and CRC
 stamped) and sp_slot_valid (the lane field's slot-valid bit: 1 for DATA or a
 control flit, 0 for NULL) for that one cycle, and the framer captures them.
-A slot request is never refused. A lane that is not running (TX disabled or in
-lane soft reset) makes no requests, and gfl_spray forms no slot for it.
+A slot request is never refused. The framer requests a slot when 5 beats
+remain before the slot's first beat, which with a strobe in every cycle puts
+that beat on pma_tx_data 5 cycles after the request, and requests of one lane
+are at least 6 cycles apart. A lane that is not running (TX disabled or in
+lane soft reset) makes no requests, and gfl_spray forms no slot for it. A flit
+answered after the lane stopped is discarded by the framer.
 
 Lane beats (gfl_align to gfl_rs_dec)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -128,38 +140,47 @@ Decoded beats (gfl_rs_dec to gfl_rx_extract and gfl_align)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 dec_valid marks a corrected beat on dec_data. dec_first marks beat 0 and
-dec_last beat 33, and the beats of one codeword leave in order, possibly with
-gaps. Codewords leave in arrival order. dec_clean is valid with every beat of a
-codeword and is 1 when all its syndromes were zero, so the extractor may release
-each flit of that codeword as soon as its last beat has arrived. dec_uncorr,
-dec_corr_count (symbols corrected, 0 to 15) and dec_lane_field (the corrected
-20-bit lane field) are valid with dec_last. The extractor never stalls the
-decoder.
+dec_last beat 33, and the 34 beats of one codeword leave in order in
+consecutive cycles. Codewords leave in arrival order. dec_clean, dec_uncorr
+and dec_corr_count (symbols corrected, 0 to 15, and 0 for an uncorrectable
+codeword) are held on every beat of a codeword. dec_clean is 1 when all its
+syndromes were zero, so the extractor releases each flit of a clean codeword
+as soon as its own beats are out, and holds the flits of any other codeword
+until dec_last. dec_lane_field (the corrected 20-bit lane field) is valid
+from beat 32. The decoder runs two Chien passes, one that counts roots and one
+that corrects in output order, so an uncorrectable codeword leaves exactly as
+received. A lane soft reset drops everything in flight. The extractor never
+stalls the decoder.
 
-The aligner takes dec_valid & dec_last with dec_uncorr and the lane field's
-codeword count to apply the uncorrectable-run and count-discontinuity loss
-rules.
+The aligner takes every verdict (dec_valid & dec_last) with dec_uncorr and the
+lane field's codeword count for the uncorrectable-run and count loss rules,
+and ignores verdicts while it is not locked.
 
 Resequencer writes (gfl_rx_extract to gfl_reseq)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ex_rs_wr_valid[i] offers a good DATA flit, its sequence number on ex_rs_wr_seq
 and its 960-bit payload on ex_rs_wr_payload. The two ports are valid together
-only when the sequence numbers lie in different banks (seq[1:0]). gfl_reseq
-takes every offer in the cycle it is made, with no ready. It registers the
-window check at the same clock edge, so rs_entered (bit seq[9:0] of every
-number in [E, E+1024) that has been taken, including numbers not yet written
-to the RAM) and rs_expected (E) change at the edge where the offer is taken.
-The extractor updates the lane marks at that same edge, which keeps the loss
-rule consistent without a bypass.
+only when the sequence numbers lie in different banks (seq[1:0]), which the
+merge ensures from the received numbers. gfl_reseq takes every offer in the
+cycle it is made, with no ready, and a release read waits in any cycle where
+either port addresses its bank. It registers the window check at the same
+clock edge, so rs_entered (bit seq[9:0] of every number in [E, E+1024) that
+has been taken, including numbers not yet written to the RAM) changes at the
+edge where the offer is taken. The extractor updates the lane marks at that
+same edge, which keeps the loss rule consistent without a bypass. rs_expected
+(E) moves as flits are read out of the RAM for the client, up to two per
+cycle, and their bits clear at the same edge.
 
 Peer acks, NAK records and lane status (gfl_rx_extract to the TX half)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-ex_peer_ack_valid[i] and ex_peer_ack carry the ack field of every good flit
-(CRC good, current peer epoch, link up), up to two per cycle. gfl_replay
-applies the ack rule. ex_nak_rx_valid pulses for every good received NAK flit
-with its base and bitmap, and gfl_replay takes it with no ready.
+ex_peer_ack_valid[i] and ex_peer_ack carry the ack field of every good NULL,
+DATA, NAK or STATUS flit taken while UP with the current peer epoch, up to two
+per cycle. gfl_replay applies the ack rule to port 0 and then to port 1, so it
+takes the newest valid ack of the cycle whichever port holds it.
+ex_nak_rx_valid pulses for every good received NAK flit with its base and
+bitmap, and gfl_replay takes it with no ready.
 ex_far_locked and ex_far_healthy hold the masks of the last good STATUS, which
 are indexed by our TX lane number, and are zero after a flush.
 ex_local_locked and ex_local_healthy are our RX masks indexed by the far TX
@@ -177,9 +198,10 @@ Replay buffer ports (gfl_spray and gfl_replay)
 
 sp_rb_wr_valid[i] writes sp_rb_wr_flit at sp_rb_wr_seq. Two writes in one cycle
 hold consecutive numbers, so they fall in different banks. gfl_replay takes
-every write. sp_next_seq is N, the next number to be assigned, and rb_oldest is
-O, the oldest unacknowledged number. gfl_spray accepts a client beat only when
-every valid slot's number stays inside the window (N - O below W).
+every write. sp_next_seq is one past the last number written to the replay
+buffer, so it trails the ingress N by two cycles, and rb_oldest is O, the
+oldest unacknowledged number. gfl_spray accepts a client beat only when its
+own N and rb_oldest give N - O + 2 <= W.
 
 rb_rp_valid[i], sp_rb_rp_ready[i], rb_rp_seq and rb_rp_flit offer replays in
 order, port 0 first. Port 1 is valid only with port 0, and gfl_spray never
@@ -193,9 +215,11 @@ Link control signals
 lc_link_up is high in state UP only. lc_epoch is our epoch, and lc_peer_epoch
 with lc_peer_epoch_valid is the stored peer epoch. lc_init_send pulses for one
 cycle to queue one INIT on every running lane, with lc_epoch,
-lc_init_echo_valid, lc_init_echo_epoch and lc_init_sender_up sampled when the
-INIT is formed. lc_status_send pulses to queue one STATUS on every running lane
-with ex_local_locked and ex_local_healthy sampled when it is formed.
+lc_init_echo_valid, lc_init_echo_epoch and lc_init_sender_up sampled at the
+pulse. lc_status_send pulses to queue one STATUS on every running lane with
+ex_local_locked and ex_local_healthy sampled at the pulse. The header epoch of
+every NULL and control flit is lc_epoch at the slot stage, which equals the
+sampled one because a flush empties the lane queues.
 ex_init_rx_valid pulses for every good received INIT with its payload fields.
 
 Events
@@ -203,3 +227,160 @@ Events
 
 Every ev\_ input of gfl_regs is a count for the current cycle (0, 1 or 2 where
 two bits wide), and gfl_regs adds it to the matching counter.
+
+Pipelines and latency
+---------------------
+
+The latencies of the units as built are listed below. The decoder figures are
+printed by rs_dec_order. The whole path is measured by top_latency.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 34 34 14
+
+   * - Unit
+     - From
+     - To
+     - Cycles
+   * - gfl_spray
+     - client beat accepted
+     - earliest flit on sp_slot_flit (ingress, CRC, dispatch, slot stage)
+     - 4
+   * - gfl_spray
+     - enc_slot_req
+     - sp_slot_flit
+     - 2
+   * - gfl_fec_enc
+     - enc_slot_req
+     - slot's first beat on pma_tx_data, strobe in every cycle
+     - 5
+   * - gfl_align
+     - valid PMA beat that completes an aligned beat
+     - al_data
+     - 2
+   * - gfl_rs_dec, clean
+     - last beat in, nothing ahead
+     - first beat out, dec_last
+     - 3, 36
+   * - gfl_rs_dec, correcting or uncorrectable
+     - last beat in, nothing ahead
+     - first beat out, dec_last
+     - 74, 107
+   * - gfl_rx_extract
+     - decoder beat that completes a flit
+     - resequencer write
+     - 3
+   * - gfl_rx_extract
+     - mark that makes a number lost
+     - NAK request
+     - 4
+   * - gfl_reseq
+     - write of a lone flit
+     - m_axis_tvalid
+     - 3
+
+A clean codeword, one whose syndromes are all zero, skips the solver and both
+Chien passes and is read out as soon as the codewords ahead of it have left.
+dec_clean marks it from its first beat out, and the extractor releases each of
+its flits as soon as the flit's own beats are out. Without this a flit in slot
+0 would wait 27 more cycles for dec_last. This fast path is the fix for the
+second review's case 5 (row 16 of the Design review).
+
+The budget below is for a lone flit with zero skew, no lane delay and no
+errors, at an aligner offset other than 0. The worst slot is slot 0 when its
+request has just been missed, because the gap before it is the longest (10
+beats, from slot 4 across a marker) and its codeword still has 33 beats to
+send after its first beat. Beat counts are turned into cycles at the strobe
+rate (92.2% PAM4, 46.1% NRZ) and rounded up.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 64 18 18
+
+   * - Stage
+     - PAM4
+     - NRZ
+   * - acceptance to the first slot request that can take the flit
+     - 2
+     - 2
+   * - wait for the next slot request, 10 beats
+     - 11
+     - 22
+   * - slot request to the slot's first beat on the lane, 5 beats
+     - 6
+     - 11
+   * - rest of the codeword on the lane, 33 beats
+     - 36
+     - 72
+   * - aligner
+     - 2
+     - 2
+   * - decoder, last beat in to first beat out
+     - 3
+     - 3
+   * - decoder readout to beat 6, the last beat of flit 0
+     - 6
+     - 6
+   * - extractor to the resequencer write
+     - 3
+     - 3
+   * - resequencer to m_axis_tvalid
+     - 3
+     - 3
+   * - total, target 150
+     - 72
+     - 124
+
+The same sum for slot 4 gives 66 cycles at PAM4 and 86 at NRZ. Offset 0 adds
+one valid beat at the aligner. A flit behind a codeword that needs correction
+waits 71 cycles more in the decoder, about 143 cycles at PAM4 and 195 at NRZ,
+which is reported and not held to the target. At zero skew up to eight flits,
+one per lane, complete in the same cycle, and the merge takes two per cycle,
+so the burst pass of top_latency measures that case separately.
+
+RAMs and buffers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 36 14 26
+
+   * - Store
+     - Organization
+     - Access
+     - Built as
+   * - replay buffer
+     - 4 banks by seq[1:0], 256 x 1024 bits each
+     - 1RW per bank
+     - gfl_ram_1rw, 4 x fakeram7_256x256 per bank
+   * - resequencer
+     - 4 banks by seq[1:0], 256 x 960 bits each
+     - 1RW per bank
+     - gfl_ram_1rw, 4 x fakeram7_256x256 per bank
+   * - decoder buffer
+     - one per lane, 128 x 160 bits, at most 105 beats used
+     - 1R1W
+     - gfl_ram_1r1w, 3 x fakeregfile_128x64
+   * - TX new-flit buffer
+     - 8 flits
+     - 2 writes, 4 reads
+     - flops
+   * - TX lane queues
+     - 2 flits per lane
+     - FIFO
+     - flops
+   * - replay output stage
+     - 6 flits
+     - FIFO
+     - flops
+   * - RX lane queues
+     - 8 flits per lane
+     - FIFO
+     - flops
+   * - resequencer output
+     - 4 flits and the client beat register
+     - FIFO
+     - flops
+
+The bitmaps (resequencer occupancy, lost set, NAK timers and holdoff vectors)
+are flops as well.

@@ -151,26 +151,33 @@ rises until the transfer.
    * - 00
      - nothing, the beat is accepted and dropped
 
-s_axis_tready is high only when the logic is out of reset (rst_n released and
-no link soft reset), the link is UP and not flushing, and N - O + 2 <= W (mod
-4096 arithmetic on N - O, W from the WINDOW register). It can also be low for
-internal backpressure. It does not depend on tvalid or tuser, so a one-flit
-beat waits for room for two.
+s_axis_tready comes from a register and is high only while all of these hold:
+
+* the logic is out of reset (rst_n released and no link soft reset),
+* the link is UP and not flushing,
+* N - O + 2 <= W, with N - O taken mod 4096 and W the WINDOW value in use,
+* the TX new-flit buffer, which holds 8 flits, has room for another beat.
+
+It does not depend on tvalid or tuser, so a one-flit beat waits for room for
+two. New DATA waits in the new-flit buffer until a lane that the far RX reports
+locked can take it. Just after the link comes UP, before the first STATUS from
+the far side has arrived, the buffer therefore fills and tready falls.
 
 RX client
 ~~~~~~~~~
 
 m_axis_tuser is 01 for one flit in slot 0 and 11 for two flits, where slot 0
-holds the lower number. Slot 1 is not specified when tuser is 01. Once
-m_axis_tvalid is high, tvalid, tdata and tuser stay unchanged until the cycle
-m_axis_tready is high. This also holds through a re-initialization of the
-link. The only exception is rst_n, which drops tvalid at once.
+holds the lower number. Slot 1 is not specified when tuser is 01. A beat takes
+two flits when two are ready in order at the time the beat is formed, and one
+otherwise. Once m_axis_tvalid is high, tvalid, tdata and tuser stay unchanged
+until the cycle m_axis_tready is high. This also holds through a
+re-initialization of the link. The only exception is rst_n, which drops tvalid
+at once.
 
-Flits leave in sequence order, each at most once. Whether two entered numbers
-leave in one beat or in two is not specified. The delivered ack is the number
-of the last flit of the last beat the client accepted. It is 4095 after rst_n
-and after every re-initialization, and a beat held across a re-initialization
-does not move the new session's delivered ack.
+Flits leave in sequence order, each at most once. The delivered ack is the
+number of the last flit of the last beat the client accepted. It is 4095 after
+rst_n and after every re-initialization. A beat held across a
+re-initialization does not move the new session's delivered ack.
 
 Flit format
 -----------
@@ -261,12 +268,12 @@ Types and header use
      - 0
      - handshake fields
 
-Codes 5 to 7 are not sent, and a received flit with one of them is dropped
-without effect. On every flit the ack field is the sender's delivered ack when
-the slot is formed. The epoch of a DATA flit is the sender's epoch when its
-sequence number was assigned, and a replay keeps it. Every other type carries
-the sender's epoch when the slot is formed. NAK, STATUS and INIT are the
-control flits. They use no sequence number and are never held by the window.
+Codes 5 to 7 are not sent. On every flit the ack field is the sender's
+delivered ack when the slot is formed. The epoch of a DATA flit is the sender's
+epoch when its sequence number was assigned, and a replay keeps it. Every other
+type carries the sender's epoch when the slot is formed. NAK, STATUS and INIT
+are the control flits. They use no sequence number and are never held by the
+window.
 
 Control payloads
 ~~~~~~~~~~~~~~~~
@@ -288,8 +295,8 @@ Payload bit p is flit bit p + 32. Payload bits not listed are sent 0.
      - bitmap, bit 32+i set reports number (base + i) mod 4096 lost
    * - STATUS
      - [7:0]
-     - locked mask, bit j set when the sender's RX has a locked lane that
-       receives lane ID j
+     - locked mask, bit j set when the sender's RX has a locked lane whose
+       lane ID, learnt as described under Lane ID and health, is j
    * - STATUS
      - [15:8]
      - healthy mask, indexed the same way
@@ -417,6 +424,7 @@ checked the pattern against every other alignment of a marker beat (any lane
 ID) between all-zero or all-one neighbours, and the nearest is 60 bits away.
 
 PMA ports
+PMA ports
 ---------
 
 Bit 0 of a PMA beat is the first in time. On TX, pma_tx_data of lane l holds
@@ -427,10 +435,12 @@ strobes on 92.2% of cycles and an NRZ lane (26.5625 Gb/s) on 46.1%.
 
 On RX, pma_rx_data of lane l holds a beat in every cycle where
 pma_rx_valid[l] is high, with invalid cycles anywhere. The receiver finds the
-bit alignment itself. If bit 0 of every TX beat arrives as bit o of an RX beat,
-the lane locks at offset o (0 to 159). The aligned beat is bits [o+159:o] of
-{newest valid beat, previous valid beat}, so a marker or codeword beat may
-straddle two PMA beats with invalid cycles between them.
+bit alignment itself. At offset o (0 to 159) the aligned beat is bits
+[o+159:o] of {newest valid beat, previous valid beat}, so a marker or codeword
+beat may straddle two PMA beats with invalid cycles between them. If bit 0 of
+every TX beat arrives as bit o of an RX beat, the lane locks at offset o. At
+offset 0 the aligned beat is the whole previous beat, which costs one valid
+beat of latency.
 
 Lanes
 -----
@@ -438,58 +448,95 @@ Lanes
 Transmit
 ~~~~~~~~
 
-A TX lane runs while its LANE_TX_EN bit is 1 and its LANE_RST bit is 0. A lane
-that is not running outputs all-zero beats and carries no flits. A lane that
-starts running begins with a marker and codeword count 0. A lane that stops
-does so at once, cutting the codeword in progress, and the far RX then loses
-lock because the zero stream decodes as a clean codeword whose count does not
-follow. Flits waiting for a lane that stops running are discarded, and any
-DATA among them is recovered by replay.
+A TX lane runs while its LANE_TX_EN bit is 1 and its LANE_RST bit is 0. Take
+cycle 0 as the first cycle in which it runs. pma_tx_data is zero up to cycle
+4, the marker is offered in cycle 5, and beat 0 of the first codeword, with
+codeword count 0, follows it.
 
-Each slot of a running lane is filled in this order of priority: a control
-flit, a replay, a new DATA flit, and otherwise a NULL. Flits are placed on
-lanes as follows.
+A lane that stops running does so at once. In the first cycle with the lane
+stopped pma_tx_data still shows the previous beat, and a strobe in that cycle
+takes it. From the next cycle pma_tx_data is zero and the framer keeps no
+state. rst_n zeroes pma_tx_data at once. The codeword in progress is cut, and
+the far RX loses lock because the zero stream decodes as a clean codeword whose
+count breaks the count rule. Flits queued for the lane or already handed to its
+framer are discarded, and DATA among them is recovered by replay. A NAK
+waiting for the lane moves to another lane, and INIT and STATUS waiting for it
+are dropped.
 
+Each running lane has a queue of two flits. A slot takes the head of the
+queue, or is a NULL when the queue is empty. Flits are written into the queues
+as follows.
+
+* A lane takes at most one write per cycle, in this order of priority: NAK,
+  INIT, STATUS, replayed DATA, new DATA.
+* At most two DATA flits are placed per cycle, on two different lanes, with
+  replays ahead of new flits. New flits still go when no lane that may carry
+  replays has room.
 * New DATA goes to running lanes whose LANE_DATA_EN bit is 1 and that the far
-  RX reports locked, by weighted deficit round robin with weight 2 for PAM4
-  and 1 for NRZ (LANE_RATE).
+  RX reports locked, in sequence order, by weighted deficit round robin with
+  weight 2 for PAM4 and 1 for NRZ (LANE_RATE). A lane whose slot is due now
+  with an empty queue is served first, and the deficits are refilled when no
+  lane with room has any left.
 * Replays and NAK flits go to running lanes that the far RX reports locked and
   healthy, or to any running far-locked lane when none is healthy.
 * INIT and STATUS go on every running lane.
 
-New DATA flits are placed in sequence order, and a NULL is formed only when its
-lane has nothing queued.
-
 Receive
 ~~~~~~~
 
-A receive lane hunts for the marker at one bit offset for one marker period
-(34N+1 valid beats) and then slips one bit, so a hunt over all 160 offsets can
-take 160 periods. After a match it expects the next marker exactly one period
-later. It locks after LOCK_GOOD consecutive markers at the expected place,
-counting the first match. A locked lane passes codewords to its decoder and
-drops markers. It loses lock on any of these:
+After rst_n or a lane soft reset, a receive lane hunts from offset 0. At each
+offset it checks exactly 34N+1 valid beats for the marker, where N is the
+marker interval, and then slips one bit, so a hunt over all 160 offsets can
+take 160 marker periods. After a match it expects the next marker exactly one
+period later. It locks after LOCK_GOOD consecutive markers at the expected
+place, counting the first match, and a failed confirmation restarts the hunt at
+the same offset. A locked lane drops markers and passes codewords to its
+decoder, starting with the codeword after the marker that completed the lock.
+
+A locked lane loses lock on any of these:
 
 * LOSS_BAD consecutive markers missing at the expected place,
 * LOSS_UNCORR consecutive uncorrectable codewords,
 * no valid beat for NOBEAT_TIMEOUT cycles,
-* a correctable codeword whose count is not the previous correctable one's
-  plus 1 mod 4096 (the first after lock is taken as it is).
+* a correctable codeword whose count differs from the expected count.
 
-A lane that loses lock returns to hunt and counts one lock loss. A lane soft
-reset or rst_n also unlocks the lane but is not counted as a lock loss.
+The first correctable codeword after lock sets the expected count, and every
+later codeword, uncorrectable ones included, advances it by one mod 4096. A
+lane that loses lock counts one in LANE_CNT_LOCK_LOSS and hunts again from the
+same offset. A lane soft reset or rst_n unlocks the lane from the next cycle
+without counting a lock loss.
 
-Every codeword of a locked lane is decoded. A codeword with up to 15 symbol
-errors is corrected. One the decoder cannot correct is flagged uncorrectable,
-and its five flits are dropped. Like galois, the decoder is bounded-distance,
-so a word with more than 15 errors can be miscorrected, and the CRC then
-catches the flits. A good flit is one from a locked lane, in a codeword not
-flagged uncorrectable, whose CRC matches. Flits that fail the CRC are dropped
-and counted.
+Every codeword of a locked lane is decoded. The decoder finds the error locator
+by Berlekamp-Massey, and a codeword is uncorrectable when the locator degree L
+exceeds 15 or the number of its roots among the 544 symbol positions differs
+from L. This is galois's rule, so the verdict and the corrected word match
+galois. A correctable codeword has its L symbols corrected and
+adds L to LANE_CNT_CORRECTED. An uncorrectable codeword counts in
+LANE_CNT_UNCORR and its five flits are dropped. A word with more than 15 errors
+can be miscorrected, as with galois, and the CRC then catches its flits.
+
+A good flit is one from a locked lane, in a codeword not flagged
+uncorrectable, whose CRC matches. Flits that fail the CRC are dropped and
+counted in CNT_CRC_ERR in every link state.
+
+A lane that loses lock leaves the loss rule at once, so its missing flits can
+be found lost through the marks of the other lanes. Flits of its codewords
+already decoded are still delivered, and since the lane no longer holds the
+loss rule back, they can be NAKed first and their replays dropped as
+duplicates.
+
+Lane ID and health
+~~~~~~~~~~~~~~~~~~
+
+An RX lane learns the far TX lane ID from the lane field of the first
+correctable codeword after lock. LANE_ID and the masks of our outgoing STATUS
+use it from then on while the lane stays locked.
 
 A lane is healthy while it is locked and neither the current window of
 HEALTH_WINDOW codewords nor the previous one has more than HEALTH_UNCORR
-uncorrectable codewords.
+uncorrectable codewords. The window counts survive a loss of lock, so a lane
+that dropped out through an uncorrectable run comes back unhealthy. A lane
+soft reset and rst_n clear them.
 
 APB
 ---
@@ -497,9 +544,10 @@ APB
 The APB port is APB3 with 32-bit word accesses on a 12-bit byte address, and
 paddr[1:0] is ignored. A transfer has a setup cycle (psel high, penable low)
 and an access cycle (psel and penable high). pready is high in every access
-cycle, so transfers have no wait states. A read returns the value the register
-held in the setup cycle. A write takes effect at the clock edge that ends the
-access cycle. prdata and pslverr are valid in the access cycle.
+cycle, so transfers have no wait states. prdata and pslverr are captured in the
+setup cycle and driven in the access cycle, so a read returns the value the
+register held in the setup cycle. A write takes effect at the clock edge that
+ends the access cycle.
 
 The register file is in reset while rst_n is asserted and until the second
 rising edge of clk after its release, and pready stays low meanwhile, so no
@@ -507,18 +555,24 @@ transfer completes. A transfer whose setup cycle is the first cycle after that
 completes in its access cycle without a wait state. A transfer must not start
 earlier. A link soft reset or a lane soft reset does not affect APB.
 
-pslverr is raised for an access to an unmapped offset, where a read returns 0,
-and for a write to a read-only register, which has no effect. Writes to
-counters are not errors. Unused bits read 0 and ignore writes. With NUM_LANES
-below 8, the bits and counters of the missing lanes read 0.
+pslverr is raised only in an access cycle. It flags an access to an unmapped
+offset, where a read returns 0, and a write to ID or to a status register,
+which has no effect. Writes to counters and to IRQ_STATUS are not errors.
+Unused bits read 0 and ignore writes. With NUM_LANES below 8, the register bits
+of the missing lanes read 0 and their lane counters are unmapped.
 
 Register map
 ------------
 
-Values outside a register's range are not supported, except three cases that
-read back as written and act as the nearest legal value: WINDOW below 2 acts
-as 2, WINDOW above 1024 acts as 1024, and MARKER_IVL 0 acts as 1. Registers
-are reset by rst_n only.
+Values outside a register's range are not supported, except the following,
+which read back as written and act as shown:
+
+* WINDOW below 2 acts as 2 and above 1024 as 1024,
+* MARKER_IVL 0 acts as 1,
+* 0 in LOCK_GOOD, LOSS_BAD, LOSS_UNCORR, NOBEAT_TIMEOUT, NAK_PERIOD or
+  HEALTH_WINDOW acts as 1.
+
+Registers are reset by rst_n only.
 
 Control and configuration
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -646,8 +700,8 @@ Control and configuration
      - RW
      - 1024
      - 1 to 2^20-1
-     - cycles after going UP before an INIT without a valid echo
-       re-initializes, [19:0]
+     - length in cycles of the init guard and of the UP guard, which must
+       exceed the complete round trip, [19:0]
    * - 0x04C
      - HEALTH_WINDOW
      - RW
@@ -693,8 +747,8 @@ Status
    * - 0x090
      - LANE_ID
      - RO
-     - bits [3l+2:3l] hold the lane ID RX lane l receives, valid while the
-       lane is locked
+     - bits [3l+2:3l] hold the lane ID RX lane l receives, valid as described
+       under Lane ID and health
 
 Interrupts
 ~~~~~~~~~~
@@ -758,7 +812,8 @@ otherwise.
      - DATA flits accepted at the TX client port
    * - 0x104
      - CNT_RX_FLITS
-     - DATA flits accepted by the RX client
+     - DATA flits accepted by the RX client, a beat held across a
+       re-initialization included
    * - 0x108
      - CNT_REPLAY_FLITS
      - replayed DATA flits placed on lanes
@@ -776,7 +831,8 @@ otherwise.
      - ack timeouts
    * - 0x11C
      - CNT_CRC_ERR
-     - flits of codewords not flagged uncorrectable whose CRC failed
+     - flits of codewords not flagged uncorrectable whose CRC failed, in every
+       link state
    * - 0x120
      - CNT_STALE
      - flits other than INIT dropped while UP for an epoch other than the
@@ -786,20 +842,20 @@ otherwise.
      - DATA flits dropped as duplicates by the resequencer
    * - 0x128
      - CNT_SEQ_ERR
-     - DATA flits dropped as outside both resequencer windows
+     - DATA flits dropped as 1024 to 2047 numbers ahead of E
    * - 0x12C
      - CNT_ACK_ERR
      - peer acks past N-1
    * - 0x130
      - CNT_REINIT
-     - re-initializations (rst_n is not one)
+     - re-initializations, link soft resets included (rst_n is not one)
    * - 0x134
      - CNT_LOST
      - numbers entered into the lost set
    * - 0x138
      - CNT_NOT_UP_DROP
      - flits other than INIT and STATUS dropped because the link was not UP,
-       NULL included
+       NULL and codes 5 to 7 included
 
 Lane l has four counters at 0x200 + 16l.
 
@@ -812,7 +868,7 @@ Lane l has four counters at 0x200 + 16l.
      - Counts
    * - +0x0
      - LANE_CNT_CORRECTED
-     - symbols corrected
+     - symbols corrected in correctable codewords
    * - +0x4
      - LANE_CNT_UNCORR
      - codewords flagged uncorrectable
@@ -826,85 +882,185 @@ Lane l has four counters at 0x200 + 16l.
 Link protocol
 -------------
 
-The rules in this section are checked against a Murphi model of the messages
-(Protocol model). Where the model's results change a rule, the Protocol model
-document records the change and this section is brought in line. The points
-still open are listed at the end of the section.
+The rules in this section were checked with the two Murphi models described
+in the Protocol models document, which also lists the counterexamples that
+shaped them.
 
-Link states and the INIT handshake
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Link states and epochs
+~~~~~~~~~~~~~~~~~~~~~~
 
-The link control is in one of three states, DOWN, INIT and UP. Each side keeps
-a 2-bit epoch, the peer's epoch as last received and an echo-valid bit. rst_n
-sets the epoch to 0, clears echo-valid and leaves the side in INIT. Every other
-re-initialization increments the epoch mod 4, clears echo-valid and flushes the
-link state, and the side passes through DOWN to INIT. The side is DOWN while
-the flush lasts and for as long as the link soft reset is held. While DOWN it
-sends only NULL flits.
+Link control is in one of three states, DOWN, INIT and UP. Each side keeps a
+2-bit epoch and the peer epoch it has stored, with a valid bit that is also
+the echo-valid bit of its INIT flits. rst_n sets the epoch to 0, clears the
+stored peer epoch and leaves the side in INIT.
 
-* A side in INIT sends an INIT on every running lane once on entry and then
-  every INIT_PERIOD cycles, with sender-is-UP 0.
-* Every INIT received in INIT stores its epoch as the peer epoch and sets
-  echo-valid. An INIT whose echo is valid and equal to the own epoch moves the
-  side to UP.
-* An UP side re-initializes when no lane has been locked for
-  LINKDOWN_TIMEOUT cycles.
+A re-initialization has one of these causes:
 
-An UP side handles a received INIT by the first of these rules that applies:
+* LINK_CTRL bit 0 rising (link soft reset),
+* a bad INIT taken while UP, once the UP guard has ended,
+* no lane locked for LINKDOWN_TIMEOUT cycles while UP.
 
-1. an INIT carrying a peer epoch other than the stored one re-initializes the
-   side,
-2. an INIT without a valid echo of the own epoch that arrives INIT_GUARD
-   cycles or more after going UP re-initializes the side,
-3. an INIT whose sender is in INIT is answered with one INIT (sender-is-UP 1),
-4. any other INIT is ignored, so an UP sender is never answered.
+Causes in the same cycle make one re-initialization. It increments the epoch
+mod 4, clears the stored peer epoch, so that LINK_STATUS reads it as 0 with the
+valid bit low, and holds the side DOWN while the link state is flushed. DOWN
+lasts two cycles, or for a link soft reset from the cycle after LINK_CTRL bit
+0 rises until two cycles after it falls, and the side then enters INIT.
+CNT_REINIT counts every re-initialization, link soft resets included. rst_n is
+not a re-initialization.
 
-Answers are limited to one per INIT_PERIOD, and an answer that is due waits
-for the limit rather than being lost. The INIT that causes a
-re-initialization is not taken as received afterwards, so it sets neither the
-peer epoch nor echo-valid.
+While DOWN, every slot carries a NULL with mark 4095 and ack 4095.
 
-Until the link is UP, a side drops every received flit except INIT and STATUS,
-with no effect on the resequencer, the marks, acks or NAK state, and counts it
-in CNT_NOT_UP_DROP. A good STATUS updates FAR_LANES in INIT without an epoch
-check. While UP, a flit other than INIT whose epoch differs from the stored
-peer epoch is stale, dropped and counted in CNT_STALE. INIT flits never move a
-mark or an ack.
+INIT and STATUS flits
+~~~~~~~~~~~~~~~~~~~~~
+
+A side in INIT sends an INIT on every running lane on entry and then every
+INIT_PERIOD cycles, with sender-is-UP 0. An UP side sends INIT only as an
+answer, with sender-is-UP 1. The echo fields of every INIT carry the stored
+peer epoch and its valid bit.
+
+A side sends STATUS on every running lane on entering INIT, on entering UP,
+every STATUS_PERIOD cycles and whenever its local lock mask changes. It sends
+none while DOWN.
+
+Guards
+~~~~~~
+
+After every re-initialization, rst_n included, a side ignores every INIT it
+receives during its first INIT_GUARD cycles in INIT (the init guard), and it
+keeps sending INIT meanwhile. An ignored INIT is not stored. The guard must
+exceed the complete round trip, which is both lane latencies, the largest lane
+skew and the delay of the peer's answer, so that no echo from before the
+re-initialization can reach the side after it.
+
+The UP guard covers the first INIT_GUARD cycles after going UP. It must outlast
+the lane latency plus the largest skew, which the init guard's bound already
+covers.
+
+Handshake
+~~~~~~~~~
+
+In INIT, a side stores the epoch of every INIT it takes as the peer epoch and
+sets the valid bit. An INIT whose echo is valid and equal to the side's own
+epoch takes it UP.
+
+An UP side judges every INIT it takes. An INIT is bad when any of these holds:
+
+* its epoch differs from the stored peer epoch,
+* it has no valid echo,
+* its echo differs from our epoch and its sender is UP.
+
+During the UP guard a bad INIT is ignored, because it can be a late copy from
+a slow lane. After the UP guard a bad INIT re-initializes the side, and that
+INIT is not stored. An INIT that is not bad is answered with one INIT when its
+sender is in INIT, whatever it echoes, and ignored when its sender is UP, so an
+UP sender is never answered. Answers are limited to one per INIT_PERIOD, and an
+answer that is due waits for the limit rather than being lost.
+
+Received flits by link state
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every good flit is handled by the state of the link when it is classified. A
+dropped flit has no effect on the resequencer, the marks, the acks or the NAK
+state. INIT never moves a mark and carries no ack.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 22 40
+
+   * - Link state
+     - INIT
+     - STATUS
+     - DATA, NULL, NAK, codes 5 to 7
+   * - DOWN
+     - dropped
+     - dropped
+     - dropped, counted in CNT_NOT_UP_DROP
+   * - INIT
+     - to the handshake, after the init guard
+     - updates FAR_LANES, no epoch check
+     - dropped, counted in CNT_NOT_UP_DROP
+   * - UP, flit epoch equal to the stored peer epoch
+     - to the handshake
+     - updates FAR_LANES, moves the lane mark, carries an ack
+     - DATA goes to the resequencer and NAK to the replay buffer. NULL, NAK
+       and a first transmission of DATA move the lane mark, and all three
+       types carry an ack. Codes 5 to 7 are dropped without a count.
+   * - UP, other epoch
+     - to the handshake
+     - stale, dropped, counted in CNT_STALE
+     - stale, dropped, counted in CNT_STALE
 
 Sequence numbers, window and acks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Sequence numbers are 12 bits and wrap. The TX keeps N, the next number to
 assign, and O, the oldest unacknowledged number, and keeps N - O <= W. Both are
-0 after a flush. Every flit's ack field carries the sender's delivered ack.
+0 after rst_n and after every flush. Every flit's ack field carries the
+sender's delivered ack.
 
-A peer ack A from a good flit other than INIT, received while UP with the
-current peer epoch, is taken when A lies in [O, N-1] mod 4096. Then O becomes
-A+1 and the flits up to A are retired. If (A - (N-1)) mod 4096 is in
-[1, 2047], the ack is past N-1, and it is counted in CNT_ACK_ERR, raises IRQ
-bit 3 and is otherwise ignored. Any other ack is old and ignored.
+The TX judges each peer ack A by d = (A - (O-1)) mod 4096.
 
-The RX keeps E, the oldest number not yet delivered. A DATA flit with number S
-is entered when (S - E) mod 4096 < 1024 and S is not yet entered. It is a
-duplicate (CNT_DUP) when it is already entered or (E - S) mod 4096 is in
-[1, 1024], and otherwise a window error (CNT_SEQ_ERR, IRQ bit 3). Duplicates
-and window errors are dropped. Entered flits are released to the RX client in
-order from E.
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - d
+     - A is
+     - Effect
+   * - 1 to N - O
+     - in [O, N-1]
+     - O becomes A+1 and the flits up to A are retired
+   * - 0, or 2049 to 4095
+     - O-1 or up to 2047 behind it, an older ack
+     - ignored
+   * - N - O + 1 to 2048
+     - past N-1
+     - protocol error, counted in CNT_ACK_ERR, IRQ bit 3, otherwise ignored
+
+Acks arrive on different lanes and overtake each other, which is why an ack up
+to half the sequence space behind O-1 counts as older and not as an error.
+
+Resequencer window
+~~~~~~~~~~~~~~~~~~
+
+The RX keeps E, the oldest number not yet read out for the client. It judges a
+DATA flit with number S by d = (S - E) mod 4096.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Condition
+     - Effect
+   * - d < 1024, S not entered
+     - entered
+   * - S entered, or d >= 2048 (S in [E-2048, E))
+     - duplicate, dropped, counted in CNT_DUP
+   * - 1024 <= d < 2048
+     - window error, dropped, counted in CNT_SEQ_ERR, IRQ bit 3
+
+The duplicate range is half the sequence space because a replay can still be
+in flight after E has moved more than a window past it. E advances as entered
+flits are read out for the client, up to two per cycle. Up to 6 flits wait
+between E and the client, so the delivered ack can trail E by up to 6.
 
 Lane marks and the loss rule
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The TX keeps G, the highest first transmission placed on any lane, which is
-4095 after a flush. A NULL takes G as its mark when its slot is formed, which
-happens only with its lane queue empty. A control flit takes G when it is
-queued on its lane, so data queued behind it is never covered by its mark.
+The TX keeps G, the highest first transmission written into any lane queue,
+which is 4095 after a flush. A NULL takes G as its mark when its slot is
+formed, which happens only with its lane queue empty. A control flit takes G
+when it is written into its lane queue, so data queued behind it is never
+covered by its mark. Every running lane forms a slot every 6 to 10 beats, so
+no mark falls far behind G.
 
 The RX keeps a mark P per receive lane. P moves to the number of a good first
-transmission (replay 0, duplicates included) or to the mark of a good NULL or
-control flit other than INIT. It moves in the same cycle as the DATA flits
-ahead of that flit on the same lane are entered. A lane is active while it is
-locked and has moved its mark since it locked. P is at or past a number S when
-(P - S) mod 4096 < 2048.
+transmission (replay 0, duplicates included) or to the mark of a good NULL,
+NAK or STATUS, as the table above allows. It moves in the same cycle as the
+DATA flits ahead of that flit on the same lane are entered. A lane is active
+while it is locked and has moved its mark since it locked and since the last
+flush. P is at or past a number S when (P - S) mod 4096 < 2048, so a mark
+behind E is past no number of the window.
 
 A number S in [E, E+1024) that is not entered is lost when at least one lane
 is active and the P of every active lane is at or past S. A number entered in
@@ -915,37 +1071,42 @@ set when E passes it.
 NAK flits
 ~~~~~~~~~
 
-The RX asks for NAK flits that report lost numbers. The first release covers
-aligned regions of 512 numbers, so its bases are multiples of 512, and a
-receiver takes any base that is a multiple of 32. A bitmap bit is set only for
-a number in the lost set. A number is NAKed once when it is lost, and again
-when it is still missing one to two NAK periods after its last NAK. The RX
-keeps two 1024-bit vectors (NAKed this period, NAKed last period) that rotate
-every NAK_PERIOD cycles, and a number is due when neither holds it. Both bits
-of a number are cleared when E passes it.
+The RX reports lost numbers in NAK flits over two regions of 512 numbers.
+Region 0 starts at E rounded down to a multiple of 32 and region 1 follows it.
+The bits of region 0 below E are 0, and a lost number past the end of region 1
+waits until E moves. A receiver takes any base that is a multiple of 32.
 
-Replay (first release)
-~~~~~~~~~~~~~~~~~~~~~~
+A number is due for a NAK when it is in the lost set, not entered, and NAKed in
+neither the current nor the last NAK period. The periods rotate every
+NAK_PERIOD cycles, so a number still missing after its NAK is NAKed again one
+to two periods later. Both timer bits of a number clear when E passes it.
+
+Replay
+~~~~~~
 
 The first release replays by go-back. The TX resends O to N-1 in order with
-the replay flag set and the stored payload, sequence number and epoch. A flit
-that an ack retires before it is read for replay is skipped.
+the replay flag set and the stored payload, sequence number and epoch. A number
+that an ack retires before it is read for replay is skipped, and reading goes
+on from the new O.
 
-* A good NAK starts a go-back when its bitmap, masked to [O, N), holds a
-  number that is not in holdoff.
-* The ack timeout starts a go-back, regardless of holdoff, when O has not
-  changed for ACK_TIMEOUT cycles while N differs from O. The timer restarts
-  when O changes and when a go-back starts.
-* A go-back that starts while another is running restarts from O.
+A go-back starts on either of these:
+
+* a good NAK, taken as the table above allows, whose bitmap masked to [O, N)
+  holds a number whose holdoff bit is clear. The NAK is judged against the O
+  left by the acks of the cycle it arrives in.
+* the ack timeout, when O has not changed for ACK_TIMEOUT cycles while N
+  differs from O and no go-back runs. It ignores holdoff, and its timer
+  restarts when O changes and when a go-back starts.
+
+A NAK that starts a go-back while one runs restarts it from O. Every number
+read for replay sets its holdoff bit. Holdoff uses two 1024-bit vectors
+(replayed this period, replayed last period) that rotate every HOLDOFF_PERIOD
+cycles, and an ack clears the bits of the numbers it retires, so S+1024 never
+inherits the holdoff of S.
 
 Note that long RX backpressure at the far side holds O, so the ack timeout
-then repeats the go-back every ACK_TIMEOUT cycles and the far RX drops the
-replays as duplicates.
-
-Holdoff uses two 1024-bit vectors (replayed this period, replayed last period)
-that rotate every HOLDOFF_PERIOD cycles. A replayed number is set in the
-current vector, and an ack clears the bits of the numbers it retires, so
-S+1024 never inherits the holdoff of S.
+then repeats the go-back about every ACK_TIMEOUT cycles and the far RX drops
+the replays as duplicates.
 
 Delivery guarantee
 ~~~~~~~~~~~~~~~~~~
@@ -963,32 +1124,28 @@ Re-initialization
 
 A re-initialization flushes:
 
-* N, O and E, the replay buffer pointers and the holdoff vectors,
+* N, O and E, the replay buffer pointers, the go-back state and the holdoff
+  vectors,
 * the ack timer and the highest peer ack taken,
-* the lane queues and the dispatch and replay pipelines, with reads in flight
-  cancelled,
-* G, every P and the NAK request state,
-* the resequencer occupancy, the lost set and the NAK timers,
+* the new-flit buffer, the lane queues and the dispatch and replay pipelines,
+  with RAM reads in flight cancelled,
+* G, every P, the NAK request state, the lost set and the NAK timers,
+* the resequencer occupancy,
 * the far lane status (FAR_LANES),
-* echo-valid.
+* the stored peer epoch with its valid bit, a pending INIT answer and both
+  guard timers.
 
-It does not touch the registers, the counters, lane lock or the FEC state, and
-it leaves an offered RX beat in place. Slots already formed before the flush
-are sent as formed.
+It does not touch the registers, the counters, lane lock, the lane health
+counts or the FEC state, and it leaves an offered RX beat in place. Slots
+already formed before the flush are sent as formed.
 
 Open points
 ~~~~~~~~~~~
 
-The protocol model currently explores these variants, and the rules above may
-change with its results:
-
-* whether the guard time after going UP also covers an INIT with a new peer
-  epoch,
-* whether an INIT from an UP sender that echoes a wrong epoch re-initializes,
-  while one from a sender in INIT with a wrong echo is answered,
-* whether a side in INIT forms INIT flits in place of NULL flits,
-* whether a side ignores every received flit for a guard time after a
-  re-initialization.
+* The protocol model has a side in INIT form an INIT in place of a NULL in a
+  slot with nothing queued. The model adopts this as a precaution, since its
+  bounded run found no failure with NULLs allowed. The first release forms
+  NULLs there, and whether to adopt the rule is still open.
 
 Resets
 ------
@@ -997,11 +1154,11 @@ There are three resets, and each is tested alone.
 
 * rst_n resets everything, registers included, and sets the epoch to 0.
 * The link soft reset (LINK_CTRL bit 0) re-initializes the link when it is
-  set, increments the epoch at that point and holds the link DOWN and flushed
-  while it stays set. Clearing it starts INIT. The peer sees a new epoch.
+  set and holds the link DOWN and flushed while it stays set. Clearing it
+  starts INIT. The peer sees a new epoch.
 * A lane soft reset (LANE_RST bit l) holds lane l's framer, aligner and
-  decoder in reset while it is set. Clearing it starts the lane with a marker
-  and codeword count 0, and its aligner hunts from offset 0.
+  decoder in reset while it is set. Clearing it starts the lane as
+  described under Transmit, and its aligner hunts from offset 0.
 
 No port accepts a transfer while the logic behind it is in reset.
 
@@ -1027,7 +1184,7 @@ No port accepts a transfer while the logic behind it is in reset.
      - zero on lane l
    * - pma_rx_data, pma_rx_valid
      - ignored
-     - received flits dropped as not UP, lanes keep lock
+     - received flits dropped as in DOWN, lanes keep lock
      - ignored on lane l, lane l unlocked
    * - pma_tx_strobe
      - ignored
@@ -1043,10 +1200,11 @@ No port accepts a transfer while the logic behind it is in reset.
      - normal
 
 After rst_n is released, the logic leaves reset at the second rising edge of
-clk, and a transfer can start in the next cycle. Every lane starts with a
-marker, and the link is in INIT with epoch 0. After each reset, s_axis_tready
-rises once the link is UP with room in the window, and a beat offered then is
-taken in the first cycle tready is high.
+clk, and a transfer can start in the next cycle. Every lane starts as
+described under Transmit, and the link is in INIT with epoch 0. After each
+reset, s_axis_tready rises once the link is UP with room in the window and in
+the new-flit buffer, and a beat offered then is taken in the first cycle tready
+is high.
 
 Requests that meet
 ------------------
@@ -1068,8 +1226,8 @@ Requests that meet
      - one re-initialization, the epoch increments once
    * - Two re-initialization causes in one cycle
      - one re-initialization
-   * - INIT or any other flit received during a flush
-     - dropped as not UP
+   * - INIT or STATUS received during a flush
+     - dropped without a count
    * - LANE_TX_EN or LANE_RST change in the middle of a codeword
      - takes effect at once, the codeword is cut and the far RX loses lock
    * - LANE_DATA_EN or LANE_RATE change
@@ -1085,8 +1243,11 @@ Requests that meet
    * - Ack and NAK for the same number in one cycle
      - the ack is applied first, so the NAK replays nothing the ack retires
    * - Two peer acks in one cycle
-     - applied in port order, the same as taking the newer valid one, and
-       CNT_ACK_ERR counts at most one per cycle
+     - the newer one by the ack rule is taken, which is the same as applying
+       them one after the other, and CNT_ACK_ERR counts at most one per cycle
+   * - Two good STATUS flits in one cycle
+     - FAR_LANES takes the second in merge order (higher slot, then higher
+       lane)
    * - Ack timeout and a NAK start in the same cycle
      - one go-back
    * - NAK received while a go-back runs
@@ -1102,7 +1263,7 @@ Requests that meet
        different cycles, so a first transmission and its replay are entered
        once and the second is a duplicate
    * - Resequencer write and release read in the same bank
-     - the write goes first and the release waits
+     - the release read waits while either write port addresses its bank
    * - Number entered in the cycle the marks pass it
      - not lost
    * - NAK request pending when a flush starts
@@ -1111,5 +1272,5 @@ Requests that meet
      - numbered and then flushed, lost like any flit in flight
    * - RX client accepts a beat in the cycle a flush starts
      - delivered, and the new session's delivered ack stays 4095
-   * - STATUS and INIT due on one lane in one cycle
-     - both are sent, in either order
+   * - INIT and STATUS due on one lane in one cycle
+     - both are sent, INIT first

@@ -125,8 +125,10 @@ properties are:
 Rules decided
 -------------
 
-These are the rules the models settled. The interface specification takes
-them over.
+These are the rules the models settled. The Interface specification (Link
+protocol) takes them over with two differences. The RX does not know W, so
+rules 8 and 9 use 1024 in its place. The first release does not build the
+INIT in place of NULL of rule 2, which stays an open point there.
 
 #. An INIT payload carries the sender's epoch, an echo-valid bit, the peer
    epoch last seen, and a sender-up bit.
@@ -188,8 +190,9 @@ them over.
 Counterexamples
 ---------------
 
-Each of these became a top-level test case. The switch named with it in the
-model restores the old rule.
+Each of these is covered by a top-level test, listed with it in rows 17 to 24
+of the Design review. The switch named with it in the model restores the old
+rule.
 
 .. list-table::
    :header-rows: 1

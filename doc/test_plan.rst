@@ -12,8 +12,9 @@ specification and are not repeated here.
 Every test runs under make test from a fixed seed (+seed), from random initial
 state, with assertions on. It passes when it prints a line starting with
 TEST PASSED and its log holds no %Error, %Fatal or assertion failure within the
-time-out. A measurement that cannot be made fails the test. The protocol
-model runs under make model, outside CI.
+time-out. A measurement that cannot be made fails the test. The two protocol
+models run under make model, outside CI, and fail when either reports an error
+or gives no result within 300 s.
 
 Testbench
 ---------
@@ -65,8 +66,9 @@ and replay counters must be zero in runs without lost codewords.
 
 Unless a row says otherwise, a top-level test programs MARKER_IVL to 16 at
 both ends (a full hunt at 1024 would take about 6 M cycles), uses bit offsets
-near zero, PAM4 on every lane, random skew up to 48 beats, no injected errors
-and random backpressure at both RX clients.
+near zero, PAM4 on every lane, a lane delay of 40 cycles, no injected errors
+and random backpressure at both RX clients. The traffic and reset tests add
+random skew up to 48 beats, and the directed ones run without skew.
 
 Top-level tests
 ---------------
@@ -191,7 +193,54 @@ Top-level tests
        irq, pready low through reset
 
 The release column gives the release whose feature or target the test
-proves.
+proves. Every test in the table is in the suite (dv/tb/tests.mk) and runs on
+seed 1 unless TOP_SEED is given.
+
+Tests from the protocol models
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each counterexample of the protocol models is covered by a top-level test
+(Design review, rows 17 to 24). Three are covered by tests above:
+top_traffic_pam4x8 checks CNT_ACK_ERR stays zero while acks are reordered by
+skew, and top_random_errors and top_seq_wrap_replay run go-back replays against
+incoming acks while gfl_replay_checker asserts that every replay read lies in
+[O, N). The tests below are planned and not yet in the suite.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 5 38 33
+
+   * - Test
+     - Row
+     - Setup
+     - Checks
+   * - top_rst_n_during_init
+     - 17
+     - rst_n of A at points spread over the bring-up, while B's answering
+       INITs are on the lanes
+     - nothing from the session before the reset delivered, the link comes up
+       in one session
+   * - top_init_guard_round_trip
+     - 18
+     - lane delay of several hundred cycles each way, INIT_GUARD set just
+       above the round trip, rst_n of A just after it sent an INIT
+     - as top_rst_n_during_init
+   * - top_reinit_during_init
+     - 19
+     - link soft reset of B during the bring-up, with B's INIT on a lane
+       skewed by 48 beats
+     - A does not re-initialize on an INIT sent before its session began,
+       the link comes up, delivery guarantee
+   * - top_dup_small_window
+     - 21
+     - WINDOW 2 at A, a short ACK_TIMEOUT and skewed lanes, so replays arrive
+       after E has moved more than a window past them
+     - CNT_SEQ_ERR zero, CNT_DUP as the model predicts
+   * - top_mark_wrap_idle_lane
+     - 22
+     - LANE_DATA_EN clears one lane while more than 4096 flits pass on the
+       others
+     - CNT_LOST and CNT_NAK_TX zero
 
 Unit tests
 ----------
@@ -200,29 +249,62 @@ Unit tests
    :header-rows: 1
    :widths: 25 75
 
-   * - Tests
+   * - Test
      - Contents
-   * - rs_dec_*
-     - galois vectors with 0 to 15 symbol errors (parity included), bursts,
-       16 to 30 and more errors, all-zero and all-one messages, driven back to
-       back, with random gaps, a correcting codeword followed by clean ones,
-       and a codeword cut by a new start. Every beat, verdict, corrected count
-       and lane field is compared, and the clean and correcting latencies are
-       printed.
-   * - fec_enc_*
-     - galois codewords compared beat by beat under strobes on every cycle, at
-       92% and 46% and at random, markers every Nth codeword, lane enable,
-       disable and soft reset.
-   * - align_*
-     - every one of the 160 offsets at a short marker interval, a marker across
-       a beat boundary with an invalid cycle inside, 8 and 9 marker bit
-       errors, lock and loss hysteresis, count discontinuity, no-beat timeout,
-       uncorrectable run, and one lock at 1024 from an offset near zero.
+   * - rs_dec_random
+     - the random vectors (0 to 15 symbol errors, errors in the parity only
+       and in the lane field, all-zero and all-one messages) driven back to
+       back twice in shuffled order. Every beat, verdict, corrected count and
+       lane field is compared with galois.
+   * - rs_dec_gaps
+     - the same with random idle cycles between beats
+   * - rs_dec_burst_uncorr
+     - the burst vectors (1 to 48 symbols, across a beat boundary and at both
+       ends) and the heavy ones (16 errors up to every symbol, and words 15
+       symbols from a neighbouring codeword) back to back, with clean
+       codewords between them
+   * - rs_dec_order
+     - a correcting codeword followed by clean ones that must wait behind it,
+       with codewords cut short by a new start. Prints the buffer occupancy
+       and the clean and correcting latencies.
+   * - rs_dec_lane_reset
+     - lane soft resets at random points, each followed by normal traffic, and
+       a stray beat without a start
+   * - fec_enc_strobe_full, fec_enc_strobe_pam4, fec_enc_strobe_nrz,
+       fec_enc_strobe_random
+     - galois codewords compared beat by beat under strobes on every cycle,
+       at 92% and 46% and at random, with markers every Nth codeword and an
+       interval change
+   * - fec_enc_lane_control
+     - lane disable and lane soft reset at awkward beats, rst_n in mid
+       traffic, restart under NRZ strobes
+   * - fec_enc_count_wrap
+     - 4100 codewords at the 1024 interval, across the count wrap
+   * - align_offsets_low, align_offsets_high
+     - lock at every offset from 0 to 79 and from 80 to 159, each within the
+       hunt bound
+   * - align_gap_marker
+     - a marker across a beat boundary with an invalid cycle inside
+   * - align_hysteresis
+     - lock through good and bad markers, 8 marker bit errors, runs of bad
+       markers below and at LOSS_BAD
+   * - align_dec_feedback
+     - the count rule (first count taken, 4095 to 0, a skip loses lock) and
+       uncorrectable runs below and at LOSS_UNCORR
+   * - align_timeout
+     - the no-beat timeout
+   * - align_lane_reset
+     - lane soft reset, which unlocks without counting and hunts from offset 0
+   * - align_ivl1024
+     - one lock at the 1024 interval from an offset near zero
+   * - align_enc_loop
+     - the framer through a lane model into the aligner, a disabled framer
+       whose zero stream ends the lock at once, and relock from count 0
    * - ref_codec_selftest
-     - the C codec against galois vectors and the CRC against zlib.
+     - the C codec against galois vectors and the CRC against zlib
    * - ref_lane_decoder_selftest
      - the lane decoder on a clean stream and on planted faults (parity, CRC,
-       slot-valid, count skip, misplaced marker).
+       slot-valid, count skip, misplaced marker)
 
 Cover points
 ------------
@@ -260,7 +342,8 @@ and the testbench. Each must be hit by at least one test of the suite.
      - a peer ack past N-1
    * - link_state
      - INIT to UP, and UP left through each cause (link soft reset, new peer
-       epoch, missing echo after the guard time, link-down timeout)
+       epoch, missing echo and wrong echo from an UP sender after the UP
+       guard, link-down timeout), and an INIT ignored in each guard
    * - epoch_value
      - every epoch value, and a wrap from 3 to 0
    * - init_answer
@@ -300,9 +383,10 @@ Latency
 
 Latency is counted from the cycle a flit is accepted at A's TX client to the
 cycle it is accepted at B's RX client, with B's tready held high. We run eight
-lanes, zero skew, no lane delay and no errors. Lone flits are timed into each
-of the five slot positions on every lane, first at PAM4 and then at NRZ, and
-the maximum over positions at each rate is compared with the 150-cycle target.
+lanes, zero skew, a lane delay of one cycle and no errors. Lone flits are timed
+into each of the five slot positions on every lane, first at PAM4 and then at
+NRZ, and the maximum over positions at each rate is compared with the
+150-cycle target.
 A second pass sends one full codeword on every lane at once (40 flits), so
 that the flits of all lanes meet at the merge, and its maximum is compared with
 the same target. A third pass puts 1 to 15 symbol errors into every codeword,
