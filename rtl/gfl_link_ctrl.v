@@ -266,7 +266,9 @@ module gfl_link_ctrl (
   // OUTPUTS
   assign lc_link_up          = link_up_q;
   assign lc_link_state       = state_q;
-  assign lc_flush            = flush_q;
+  // The soft reset bit flushes in the cycle it is first seen, so no port takes
+  // a transfer once the register write has completed.
+  assign lc_flush            = flush_q || cfg_link_rst;
   assign lc_epoch            = epoch_q;
   assign lc_peer_epoch       = peer_epoch_q;
   assign lc_peer_epoch_valid = peer_valid_q;

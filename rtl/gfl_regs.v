@@ -181,6 +181,7 @@ module gfl_regs #(
   wire                                  apb_setup = psel && !penable;
   wire                                  apb_access = psel && penable && ready_q;
   wire                                  apb_write = apb_access && pwrite;
+  wire                                  apb_held = psel && penable && !ready_q;
 
   // CONFIGURATION REGISTERS
   reg                                   link_rst_q;
@@ -310,7 +311,8 @@ module gfl_regs #(
 
   // APB RESPONSE
   // Read data and the error flag are taken in the setup phase, so the access
-  // phase needs no wait state and prdata leaves from a flop.
+  // phase needs no wait state and prdata leaves from a flop. An access held
+  // by the wait state after reset takes them again before it completes.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ready_q  <= 1'b0;
@@ -318,7 +320,7 @@ module gfl_regs #(
       slverr_q <= 1'b0;
     end else begin
       ready_q <= 1'b1;
-      if (apb_setup) begin
+      if (apb_setup || apb_held) begin
         rdata_q  <= pwrite ? {DATA_W{1'b0}} : (read_value | count_value);
         slverr_q <= access_error;
       end else if (apb_access) begin

@@ -142,7 +142,6 @@ module gfl_spray #(
       .sp_rb_wr_valid(sp_rb_wr_valid),
       .sp_rb_wr_seq  (sp_rb_wr_seq),
       .sp_rb_wr_flit (sp_rb_wr_flit),
-      .sp_next_seq   (sp_next_seq),
       .new_count     (new_count),
       .new_flit      (new_flit),
       .new_pop       (new_pop),
@@ -247,6 +246,11 @@ module gfl_spray #(
       );
     end
   endgenerate
+
+  // SENT BOUND
+  // The replay buffer sees N as one past the newest first transmission in a
+  // lane queue, so a go-back never resends a flit that has not left yet.
+  assign sp_next_seq = lane_mark + {{(GFL_SEQ_W - 1) {1'b0}}, 1'b1};
 
 endmodule
 // verilog_format: off

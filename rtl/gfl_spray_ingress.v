@@ -14,7 +14,6 @@ module gfl_spray_ingress (
     sp_rb_wr_valid,
     sp_rb_wr_seq,
     sp_rb_wr_flit,
-    sp_next_seq,
     new_count,
     new_flit,
     new_pop,
@@ -44,7 +43,6 @@ module gfl_spray_ingress (
   output wire [2-1:0] sp_rb_wr_valid;
   output wire [2*GFL_SEQ_W-1:0] sp_rb_wr_seq;
   output wire [2*GFL_FLIT_W-1:0] sp_rb_wr_flit;
-  output wire [GFL_SEQ_W-1:0] sp_next_seq;
   output wire [BUF_COUNT_W-1:0] new_count;  // flits waiting for dispatch
   output wire [2*GFL_FLIT_W-1:0] new_flit;  // oldest two, older in the low half
   input wire [1:0] new_pop;  // flits dispatch takes this cycle, 0 to 2
@@ -198,10 +196,9 @@ module gfl_spray_ingress (
 
   // REPLAY BUFFER WRITE
   // The write is presented from the buffer entries just filled, one cycle
-  // after the CRC stage, and sp_next_seq moves on in the same cycle.
+  // after the CRC stage.
   reg  [           1:0] rb_wr_valid_q;
   reg  [ BUF_PTR_W-1:0] rb_wr_ptr_q;
-  reg  [ GFL_SEQ_W-1:0] rb_next_seq_q;
   wire [ BUF_PTR_W-1:0] rb_wr_ptr1 = rb_wr_ptr_q + 1'b1;
   wire [GFL_FLIT_W-1:0] rb_wr_flit0 = buf_read(buf_q, rb_wr_ptr_q);
   wire [GFL_FLIT_W-1:0] rb_wr_flit1 = buf_read(buf_q, rb_wr_ptr1);
@@ -210,15 +207,12 @@ module gfl_spray_ingress (
     if (!rst_n) begin
       rb_wr_valid_q <= 2'b00;
       rb_wr_ptr_q   <= {BUF_PTR_W{1'b0}};
-      rb_next_seq_q <= {GFL_SEQ_W{1'b0}};
     end else if (lc_flush) begin
       rb_wr_valid_q <= 2'b00;
       rb_wr_ptr_q   <= {BUF_PTR_W{1'b0}};
-      rb_next_seq_q <= {GFL_SEQ_W{1'b0}};
     end else begin
       rb_wr_valid_q <= in_valid_q;
       rb_wr_ptr_q   <= buf_wr_ptr_q;
-      rb_next_seq_q <= rb_next_seq_q + {{(GFL_SEQ_W - 2) {1'b0}}, push_count};
     end
   end
 
@@ -227,7 +221,6 @@ module gfl_spray_ingress (
     rb_wr_flit1[GFL_HDR_SEQ_LSB+:GFL_SEQ_W], rb_wr_flit0[GFL_HDR_SEQ_LSB+:GFL_SEQ_W]
   };
   assign sp_rb_wr_flit = {rb_wr_flit1, rb_wr_flit0};
-  assign sp_next_seq = rb_next_seq_q;
 
   // EVENTS
   reg [1:0] ev_tx_flits_q;

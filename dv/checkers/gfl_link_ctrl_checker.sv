@@ -6,6 +6,7 @@ module gfl_link_ctrl_checker (
     input wire       lc_link_up,
     input wire [1:0] lc_link_state,
     input wire       lc_flush,
+    input wire       flush_q,
     input wire [1:0] lc_epoch,
     input wire       lc_peer_epoch_valid,
     input wire       lc_init_send,
@@ -34,10 +35,10 @@ module gfl_link_ctrl_checker (
   else $error("UP without a stored peer epoch");
 
   // FLUSH
-  assert property (@(posedge clk) disable iff (!rst_n) cfg_link_rst |=> lc_flush)
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_link_rst |-> lc_flush)
   else $error("link soft reset without flush");
 
-  assert property (@(posedge clk) disable iff (!rst_n) lc_flush == (lc_link_state == GFL_LINK_DOWN))
+  assert property (@(posedge clk) disable iff (!rst_n) flush_q == (lc_link_state == GFL_LINK_DOWN))
   else $error("flush and DOWN differ");
 
   assert property (@(posedge clk) disable iff (!rst_n) $rose(lc_flush) |=> lc_flush)
@@ -69,10 +70,10 @@ module gfl_link_ctrl_checker (
   else $error("left UP without a link-down event");
 
   // CONTROL FLITS
-  assert property (@(posedge clk) disable iff (!rst_n) lc_init_send |-> !lc_flush)
+  assert property (@(posedge clk) disable iff (!rst_n) lc_init_send |-> !flush_q)
   else $error("INIT requested while flushing");
 
-  assert property (@(posedge clk) disable iff (!rst_n) lc_status_send |-> !lc_flush)
+  assert property (@(posedge clk) disable iff (!rst_n) lc_status_send |-> !flush_q)
   else $error("STATUS requested while flushing");
 
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

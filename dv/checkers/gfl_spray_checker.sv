@@ -127,8 +127,8 @@ module gfl_spray_checker #(
   else $error("replay buffer port 1 write of %0d, expected %0d", wr_seq1, written_q + 12'd1);
 
   assert property (@(posedge clk) disable iff (!rst_n || lc_flush)
-      sp_next_seq == written_q + {11'd0, sp_rb_wr_valid[0]} + {11'd0, sp_rb_wr_valid[1]})
-  else $error("sp_next_seq %0d does not follow the writes", sp_next_seq);
+      12'(written_q - sp_next_seq) < 12'd1024)
+  else $error("sp_next_seq %0d is ahead of the replay buffer writes (%0d)", sp_next_seq, written_q);
 
   assert property (@(posedge clk) disable iff (!rst_n || lc_flush)
       sp_rb_wr_valid[0] |-> 12'(wr_seq0 - rb_oldest) < 12'd1024)
