@@ -19,7 +19,7 @@ LINT_BUILDS := rtl/gfl_top.f
 -include model/model.mk
 -include syn/synth.mk
 
-.PHONY: all lint test elab model clean $(TESTS)
+.PHONY: all lint test elab model mutants clean $(TESTS)
 
 all: lint test elab
 
@@ -49,6 +49,14 @@ elab:
 	@mkdir -p $(BUILD)/elab
 	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/yosys.log -s scripts/elab.ys
 	@scripts/elab_check.sh $(BUILD)/elab/yosys.log
+
+# MUTANTS
+# Deliberate one-line RTL faults from dv/mutants/mutants.tsv, each applied to a
+# copy of the tree. CI runs the share of the units listed here.
+MUTANT_UNITS ?= gfl_fec_enc gfl_align gfl_rs_dec
+
+mutants:
+	@JOBS=$(JOBS) scripts/run_mutants.sh $(MUTANT_UNITS)
 
 clean:
 	rm -rf $(BUILD)

@@ -95,8 +95,18 @@ module gfl_spray_checker #(
     end
   end
 
+  // A window lowered with flits outstanding only holds back later beats, so
+  // the check is made where a beat is taken, against the window of the cycle
+  // that raised tready or of this one.
+  logic [10:0] window_prev_q;
+
+  always_ff @(posedge clk) window_prev_q <= window_eff;
+
+  wire [10:0] window_allowed = (window_prev_q > window_eff) ? window_prev_q : window_eff;
+
   assert property (@(posedge clk) disable iff (!rst_n || lc_flush || !lc_link_up)
-      {1'b0, 12'(accepted_q - rb_oldest)} <= {2'b00, window_eff})
+      s_axis_tvalid && s_axis_tready |->
+      {1'b0, 12'(accepted_q + {10'd0, beat_flits} - rb_oldest)} <= {2'b00, window_allowed})
   else $error("window exceeded: N %0d O %0d W %0d", accepted_q, rb_oldest, window_eff);
 
   // REPLAY BUFFER WRITES
