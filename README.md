@@ -47,13 +47,14 @@ clock on ASAP7.
 The test command, which `.ci/run` calls after installing what it needs:
 
 ```
-make lint elab test
+make lint elab mutants test
 ```
 
 | target | what it runs |
 | --- | --- |
 | lint | Verilator -Wall and slang on each shipped build (`rtl/*.f`) |
 | elab | Yosys read_slang of gfl_top: no latch, loop, undriven or multiply driven net |
+| mutants | the mutant table's rows for the units named in MUTANT_UNITS, each applied to a copy |
 | test | unit testbenches (decoder, encoder, aligner, reference codec) and the top-level tests |
 | model | rumur on `model/*.m` (outside CI) |
 | synth | Yosys and OpenSTA on ASAP7 at 360 MHz, unit by unit (outside CI) |
