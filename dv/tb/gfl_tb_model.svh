@@ -1,0 +1,237 @@
+// Flit-level model of one direction of the link: what the sender's lanes
+// carried, what the far RX got, and what the counters of both ends must show.
+class gfl_tb_dir_model;
+  string name;
+  int dir;  // 0: A sends to B
+  gfl_tb_env env;
+
+  bit anchored;  // one session since the counters were cleared, numbering known
+  bit counting;
+  longint window_start;
+  longint highest_accepted;  // index of the newest flit taken from the client
+  int epoch;
+  bit epoch_known;
+
+  // SPRAYING
+  bit first_seen[longint];
+  int replays[longint];
+  longint last_first[8];
+  longint mark_max[8];
+  int first_slot[longint];
+
+  // FAR RX
+  bit destroyed_first[longint];
+  longint destroyed_first_rx[longint];
+  int destroyed_copies[longint];
+  int good_copies[longint];
+  longint first_good_replay_rx[longint];
+  bit maybe_lost[longint];
+
+  // COUNTS IN THE WINDOW
+  longint data_first_tx;
+  longint replay_tx;
+  longint nak_tx;  // NAK flits this sender put on its lanes
+  longint nak_good_rx;  // of those, the ones the far RX got intact
+  longint nak_destroyed;
+  longint destroyed_data;
+  longint destroyed_replay;
+  longint corr_symbols[8];  // by far RX lane
+  longint uncorr_cw[8];
+  longint rx_cw_cycles[8][$];
+  longint data_per_lane[8];
+
+  function new(string name, int dir, gfl_tb_env env);
+    this.name = name;
+    this.dir = dir;
+    this.env = env;
+    highest_accepted = -1;
+    foreach (last_first[l]) begin
+      last_first[l] = -1;
+      mark_max[l] = -1;
+    end
+  endfunction
+
+  longint trace_index = -1;
+
+  function void start_window(longint cycle);
+    counting = 1'b1;
+    window_start = cycle;
+  endfunction
+
+  // Unwrap a sequence number of this direction
+  function longint unwrap(bit [11:0] seq);
+    return gfl_tb_unwrap(seq, highest_accepted);
+  endfunction
+
+  // TX SIDE, at the cycle the codeword left the sender
+  function void tx_flit(gfl_lane_model lane, gfl_ref_flit_t flit, longint cycle);
+    longint index;
+    longint mark;
+    bit in_window = counting && cycle >= window_start;
+    if (!flit.crc_ok) env.error($sformatf("%s: lane %0d slot %0d flit with a bad CRC", name, lane.lane, flit.slot));
+    if (epoch_known && anchored && flit.epoch != 2'(epoch)) begin
+      env.error($sformatf("%s: lane %0d flit with epoch %0d in a session of epoch %0d", name,
+                          lane.lane, flit.epoch, epoch));
+    end
+
+    case (flit.ftype)
+      GFL_TYPE_DATA: begin
+        bit [31:0] tag_index = flit.payload[31:0];
+        if (flit.payload[959:928] != gfl_tb_checksum(flit.payload) || flit.payload[39:32] != 8'(dir + 1)) begin
+          env.error($sformatf("%s: lane %0d DATA %0d carries a payload no client sent", name, lane.lane, flit.seq));
+          return;
+        end
+        index = longint'(tag_index);
+        if (index == trace_index) begin
+          $display("TRACE %s: flit %0d on lane %0d count %0d slot %0d replay %0d left the TX at %0d", name, index,
+                   lane.lane, flit.cw_count, flit.slot, flit.replay, cycle);
+        end
+        if (in_window) begin
+          if (flit.replay) replay_tx++;
+          else begin
+            data_first_tx++;
+            data_per_lane[lane.lane]++;
+          end
+        end
+        if (!anchored) return;
+        if (12'(index) != flit.seq) begin
+          env.error($sformatf("%s: lane %0d DATA seq %0d carries the payload of flit %0d", name,
+                              lane.lane, flit.seq, index));
+        end
+        if (index > highest_accepted) begin
+          env.error($sformatf("%s: lane %0d DATA %0d sent before the client offered it", name, lane.lane, index));
+        end
+        // A go-back can replay a number whose first transmission is still
+        // in another lane's codeword, so replays are not ordered against it.
+        if (flit.replay) begin
+          replays[index] = replays.exists(index) ? replays[index] + 1 : 1;
+        end else begin
+          if (first_seen.exists(index)) begin
+            env.error($sformatf("%s: lane %0d first transmission of %0d repeated", name, lane.lane, index));
+          end
+          if (index <= last_first[lane.lane]) begin
+            env.error($sformatf("%s: lane %0d first transmissions out of order (%0d after %0d)", name,
+                                lane.lane, index, last_first[lane.lane]));
+          end
+          if (index <= mark_max[lane.lane]) begin
+            env.error($sformatf("%s: lane %0d first transmission %0d behind a mark of %0d", name,
+                                lane.lane, index, mark_max[lane.lane]));
+          end
+          if (!env.lane_data_allowed(dir, lane.lane, cycle)) begin
+            env.error($sformatf("%s: lane %0d carried new DATA %0d while disabled for data", name,
+                                lane.lane, index));
+          end
+          first_seen[index] = 1'b1;
+          first_slot[index] = flit.slot;
+          last_first[lane.lane] = index;
+        end
+      end
+
+      GFL_TYPE_NULL, GFL_TYPE_NAK, GFL_TYPE_STATUS, GFL_TYPE_INIT: begin
+        if (flit.ftype == GFL_TYPE_NAK && in_window) nak_tx++;
+        if (flit.ftype == GFL_TYPE_NULL && flit.payload != '0) begin
+          env.error($sformatf("%s: lane %0d NULL with a nonzero payload", name, lane.lane));
+        end
+        if (flit.ftype == GFL_TYPE_NAK) env.check_nak(dir, lane.lane, flit);
+        if (!anchored || flit.ftype == GFL_TYPE_INIT) return;
+        if (flit.seq == GFL_SEQ_NONE && last_first[lane.lane] < 0 && highest_accepted < 4095) mark = -1;
+        else mark = unwrap(flit.seq);
+        if (mark < mark_max[lane.lane]) begin
+          env.error($sformatf("%s: lane %0d mark went back from %0d to %0d", name, lane.lane,
+                              mark_max[lane.lane], mark));
+        end
+        if (mark < last_first[lane.lane]) begin
+          env.error($sformatf("%s: lane %0d mark %0d below its own first transmission %0d", name,
+                              lane.lane, mark, last_first[lane.lane]));
+        end
+        if (mark > mark_max[lane.lane]) mark_max[lane.lane] = mark;
+      end
+
+      default: env.error($sformatf("%s: lane %0d flit of type %0d", name, lane.lane, flit.ftype));
+    endcase
+  endfunction
+
+  // RX SIDE, when the codeword reached the far RX lane
+  function void rx_codeword(gfl_lane_model lane, gfl_lane_pending_t record, longint rx_cycle,
+                            bit dropped, bit maybe);
+    bit in_window = counting && rx_cycle >= window_start;
+    bit lost = dropped || record.destroyed;
+    if (in_window && !dropped) begin
+      if (record.destroyed) uncorr_cw[lane.rx_lane]++;
+      else corr_symbols[lane.rx_lane] += record.errors;
+    end
+    if (!dropped) rx_cw_cycles[lane.rx_lane].push_back(rx_cycle);
+    foreach (record.flits[k]) begin
+      gfl_ref_flit_t flit = record.flits[k];
+      if (flit.ftype == GFL_TYPE_NAK && in_window) begin
+        if (lost) nak_destroyed++;
+        else nak_good_rx++;
+      end
+      if (flit.ftype == GFL_TYPE_DATA && flit.payload[39:32] == 8'(dir + 1)) begin
+        longint index = longint'(flit.payload[31:0]);
+        if (index == trace_index) begin
+          $display("TRACE %s: flit %0d on RX lane %0d replay %0d reached the RX at %0d, lost %0d dropped %0d errors %0d",
+                   name, index, lane.rx_lane, flit.replay, rx_cycle, lost, dropped, record.errors);
+        end
+        if (lost || maybe) begin
+          if (maybe && !lost) maybe_lost[index] = 1'b1;
+          else begin
+            destroyed_copies[index] = destroyed_copies.exists(index) ? destroyed_copies[index] + 1 : 1;
+            if (in_window) begin
+              destroyed_data++;
+              if (flit.replay) destroyed_replay++;
+            end
+            if (!flit.replay) begin
+              destroyed_first[index] = 1'b1;
+              destroyed_first_rx[index] = rx_cycle;
+            end
+          end
+        end
+        if (!lost) begin
+          good_copies[index] = good_copies.exists(index) ? good_copies[index] + 1 : 1;
+          if (flit.replay && !first_good_replay_rx.exists(index)) first_good_replay_rx[index] = rx_cycle;
+        end
+      end
+    end
+  endfunction
+
+  function bit was_lost(longint index);
+    return destroyed_copies.exists(index) || maybe_lost.exists(index);
+  endfunction
+
+  // PREDICTIONS
+  function longint expected_dups();
+    longint dups = 0;
+    foreach (good_copies[i]) if (good_copies[i] > 1) dups += good_copies[i] - 1;
+    return dups;
+  endfunction
+
+  // Numbers the far RX must have found lost: a destroyed first copy with no
+  // good copy arriving soon enough to beat the loss rule
+  function longint lost_lower_bound();
+    longint count = 0;
+    foreach (destroyed_first[i]) begin
+      if (!first_good_replay_rx.exists(i) || first_good_replay_rx[i] > destroyed_first_rx[i] + 300) count++;
+    end
+    return count;
+  endfunction
+
+  function int check_replayed();
+    int missing = 0;
+    foreach (destroyed_first[i]) begin
+      if (!replays.exists(i)) begin
+        if (missing < 5) env.error($sformatf("%s: flit %0d was lost on the lanes and never replayed", name, i));
+        missing++;
+      end
+    end
+    return missing;
+  endfunction
+
+  function longint codewords_between(int rx_lane, longint from_cycle, longint to_cycle);
+    longint count = 0;
+    foreach (rx_cw_cycles[rx_lane][i]) begin
+      if (rx_cw_cycles[rx_lane][i] >= from_cycle && rx_cw_cycles[rx_lane][i] <= to_cycle) count++;
+    end
+    return count;
+  endfunction
+endclass

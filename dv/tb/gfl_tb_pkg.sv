@@ -1,0 +1,15 @@
+package gfl_tb_pkg;
+  import gfl_ref_pkg::*;
+
+  `include "gfl_regs.vh"
+
+  `include "gfl_tb_util.svh"
+  `include "gfl_tb_lane.svh"
+  `include "gfl_tb_axis.svh"
+  `include "gfl_tb_apb.svh"
+  `include "gfl_tb_scoreboard.svh"
+  `include "gfl_tb_model.svh"
+  `include "gfl_tb_env.svh"
+  `include "gfl_tb_hooks.svh"
+  `include "gfl_tb_tests.svh"
+endpackage

@@ -1,0 +1,1020 @@
+// Top-level tests, selected with +test=NAME
+class gfl_top_tests;
+  gfl_tb_env env;
+  gfl_tb_rng rng;
+
+  function new(gfl_tb_env env);
+    this.env = env;
+    rng = new(env.seed, 3);
+  endfunction
+
+  task run();
+    $display("INFO test %s seed %0d", env.test_name, env.seed);
+    case (env.test_name)
+      "top_traffic_pam4x8": test_traffic_pam4x8();
+      "top_slot_positions": test_slot_positions();
+      "top_no_nak_under_load": test_no_nak_under_load();
+      "top_ctrl_ahead_of_data": test_ctrl_ahead_of_data();
+      "top_random_errors": test_random_errors();
+      "top_seq_wrap_replay": test_seq_wrap_replay();
+      "top_uncorr_oldest": test_uncorr_oldest();
+      "top_nak_lost": test_nak_lost();
+      "top_marker_boundary": test_marker_boundary();
+      "top_rst_n_traffic": test_rst_n_traffic();
+      "top_link_soft_reset": test_link_soft_reset();
+      "top_lane_soft_reset": test_lane_soft_reset();
+      "top_rst_equal_epoch": test_rst_equal_epoch();
+      "top_init_lost": test_init_lost();
+      "top_soft_reset_wrap": test_soft_reset_wrap();
+      "top_rx_hold_reinit": test_rx_hold_reinit();
+      "top_holdoff_alias": test_holdoff_alias();
+      "top_lane_removal": test_lane_removal();
+      "top_one_lane_relock": test_one_lane_relock();
+      "top_backpressure_long": test_backpressure_long();
+      "top_latency": test_latency();
+      "top_goodput": test_goodput();
+      "top_goodput_mix": test_goodput_mix();
+      "top_apb_regs": test_apb_regs();
+      default: env.error($sformatf("unknown test %s", env.test_name));
+    endcase
+    env.finish();
+  endtask
+
+  // HELPERS
+  function void random_skew(int max_beats);
+    for (int d = 0; d < 2; d++) for (int l = 0; l < 8; l++) env.lanes[d][l].skew = rng.range(0, max_beats);
+  endfunction
+
+  function void set_delay(int cycles);
+    for (int d = 0; d < 2; d++) for (int l = 0; l < 8; l++) env.lanes[d][l].delay = cycles;
+  endfunction
+
+  function void set_errors(int dir, int lane, int p_corr, int p_uncorr, int p_burst);
+    env.lanes[dir][lane].p_corr = p_corr;
+    env.lanes[dir][lane].p_uncorr = p_uncorr;
+    env.lanes[dir][lane].p_burst = p_burst;
+    env.lanes[dir][lane].burst_max_bits = 120;
+  endfunction
+
+  function void full_load();
+    for (int id = 0; id < 2; id++) begin
+      env.source[id].gap_pct = 0;
+      env.source[id].weight_both = 1;
+      env.source[id].weight_low = 0;
+      env.source[id].weight_high = 0;
+      env.source[id].weight_none = 0;
+      env.sink[id].ready_pct = 100;
+    end
+  endfunction
+
+  function void unanchor();
+    env.model[0].anchored = 1'b0;
+    env.model[1].anchored = 1'b0;
+  endfunction
+
+  function void reset_event();
+    env.board[0].reset_event(env.cycle);
+    env.board[1].reset_event(env.cycle);
+    unanchor();
+  endfunction
+
+  task start_traffic(longint flits_a, longint flits_b);
+    env.phase = "traffic";
+    env.source[0].start(flits_a);
+    env.source[1].start(flits_b);
+  endtask
+
+  task stop_traffic();
+    env.source[0].remaining = 0;
+    env.source[1].remaining = 0;
+  endtask
+
+  // Ends every traffic test: deliver, settle, read and compare counters
+  task finish_traffic(bit strict, int timeout);
+    env.wait_delivered(timeout);
+    env.set_injection(1'b0);
+    env.phase = "drain";
+    env.clocks(3000);
+    env.read_counters();
+    env.check_counters(strict);
+    if (strict) begin
+      void'(env.model[0].check_replayed());
+      void'(env.model[1].check_replayed());
+    end
+  endtask
+
+  task expect_no_naks();
+    for (int d = 0; d < 2; d++) begin
+      if (env.model[d].nak_tx != 0 || env.model[d].replay_tx != 0) begin
+        env.error($sformatf("%s: %0d NAK flits and %0d replays with no codeword lost", env.model[d].name,
+                            env.model[d].nak_tx, env.model[d].replay_tx));
+      end
+    end
+  endtask
+
+  task wait_back_up(int timeout = 80000);
+    longint up_cycle;
+    env.phase = "re-initialization";
+    env.wait_up(timeout, up_cycle);
+    env.board[0].link_back_up(env.cycle);
+    env.board[1].link_back_up(env.cycle);
+    $display("INFO link back up at cycle %0d", env.cycle);
+    env.phase = "traffic";
+  endtask
+
+  // Link soft reset of one end; the write that ends it is followed in the
+  // next cycle by an APB read.
+  task link_soft_reset(int id, int hold);
+    gfl_apb_req release_req;
+    gfl_apb_req first_req;
+    env.write(id, GFL_REG_LINK_CTRL, 1, GFL_APB_ACT_SOFT_RESET, 1);
+    env.clocks(hold);
+    release_req = env.apb[id].post(1'b1, GFL_REG_LINK_CTRL, 0, 0, GFL_APB_ACT_SOFT_RESET, 0);
+    first_req = env.apb[id].post(1'b0, GFL_REG_ID, 0);
+    env.apb[id].wait_done(first_req);
+    check_first_access(release_req, first_req, "link soft reset");
+  endtask
+
+  function void check_first_access(gfl_apb_req release_req, gfl_apb_req first_req, string what);
+    if (first_req.setup_cycle != release_req.done_cycle + 1 || first_req.done_cycle != first_req.setup_cycle + 1) begin
+      env.error($sformatf("APB access after %s: setup %0d, done %0d, release written at %0d", what,
+                          first_req.setup_cycle, first_req.done_cycle, release_req.done_cycle));
+    end
+    if (first_req.slverr || first_req.rdata != GFL_ID_VALUE) begin
+      env.error($sformatf("APB read of ID in the first cycle after %s returned 0x%08h slverr %0d",
+                          what, first_req.rdata, first_req.slverr));
+    end
+  endfunction
+
+  // rst_n of one end mid-traffic: an APB read starts in the first cycle
+  // after the release, the source keeps its beat on offer, and the end is
+  // programmed again.
+  task reset_mid_traffic(int id, int hold);
+    gfl_apb_req first_req;
+    reset_event();
+    first_req = env.apb[id].post(1'b0, GFL_REG_ID, 0, 64'h7fff_ffff_ffff_ffff);
+    first_req.at_release = 1'b1;
+    env.assert_reset(id, hold);
+    if (!env.source[id].offering) env.error("source had no beat on offer when rst_n was released");
+    env.apb[id].wait_done(first_req);
+    if (first_req.setup_cycle != env.reset_release[id] + 2 || first_req.done_cycle != first_req.setup_cycle + 1) begin
+      env.error($sformatf("APB access after rst_n: setup %0d, done %0d, first edge with rst_n high %0d",
+                          first_req.setup_cycle, first_req.done_cycle, env.reset_release[id]));
+    end
+    if (first_req.slverr || first_req.rdata != GFL_ID_VALUE) begin
+      env.error($sformatf("APB read of ID after rst_n returned 0x%08h slverr %0d", first_req.rdata,
+                          first_req.slverr));
+    end
+    $display("INFO first APB access after rst_n: setup %0d, done %0d", first_req.setup_cycle,
+             first_req.done_cycle);
+    env.set_rates();
+    env.program_end(id);
+  endtask
+
+  task measure_rate(int cycles, output real rate_ab, output real rate_ba);
+    longint start_ab = env.board[0].delivered;
+    longint start_ba = env.board[1].delivered;
+    longint start_cycle = env.cycle;
+    env.clocks(cycles);
+    rate_ab = real'(env.board[0].delivered - start_ab) / real'(env.cycle - start_cycle);
+    rate_ba = real'(env.board[1].delivered - start_ba) / real'(env.cycle - start_cycle);
+  endtask
+
+  // Complete flit loop: with a window of 2, tready falls when a lone flit is
+  // taken and rises again once its ack has retired it.
+  task measure_loop(int samples, output int loop);
+    int values[$];
+    longint deadline;
+    env.write(0, GFL_REG_WINDOW, 2);
+    env.source[0].lone = 1'b0;
+    env.source[0].gap_pct = 0;
+    for (int i = 0; i < samples; i++) begin
+      deadline = env.cycle + 20000;
+      while ((env.source[0].offering || env.vif[0].s_axis_tready !== 1'b1) && env.cycle < deadline) env.clocks(1);
+      env.clocks(rng.range(0, 40));
+      env.probe_accept = -1;
+      env.source[0].start(1);
+      while (env.probe_ready < 0 && env.cycle < deadline) env.clocks(1);
+      if (env.probe_ready < 0) begin
+        env.error("no ack came back for the loop probe");
+        break;
+      end
+      values.push_back(int'(env.probe_ready - env.probe_accept));
+    end
+    // Samples hit by a lost codeword are left out of the mean
+    values.sort();
+    loop = -1;
+    if (values.size() > 0) begin
+      int median = values[values.size()/2];
+      int total = 0;
+      int count = 0;
+      foreach (values[i]) begin
+        if (values[i] <= median + median / 2) begin
+          total += values[i];
+          count++;
+        end
+      end
+      loop = total / count;
+    end
+    env.write(0, GFL_REG_WINDOW, env.window);
+    env.clocks(200);
+  endtask
+
+  function real lane_capacity(int mask);
+    real total = 0.0;
+    for (int l = 0; l < 8; l++) begin
+      if (mask[l]) total += 5.0 / (34.0 + 1.0 / real'(env.marker_ivl)) * 59.0 / real'(gfl_tb_rate_den(env.rate[l]));
+    end
+    return total;
+  endfunction
+
+  task set_rates_live(int nrz_mask);
+    for (int l = 0; l < 8; l++) env.rate[l] = nrz_mask[l] ? GFL_TB_NRZ : GFL_TB_PAM4;
+    env.set_rates();
+    fork
+      env.write(0, GFL_REG_LANE_RATE, nrz_mask);
+      env.write(1, GFL_REG_LANE_RATE, nrz_mask);
+    join
+  endtask
+
+  task set_data_lanes(int mask);
+    fork
+      env.write(0, GFL_REG_LANE_DATA_EN, mask, GFL_APB_ACT_DATA_EN, mask);
+      env.write(1, GFL_REG_LANE_DATA_EN, mask, GFL_APB_ACT_DATA_EN, mask);
+    join
+  endtask
+
+  // TESTS
+  task test_traffic_pam4x8();
+    env.watchdog_limit = 200000;
+    random_skew(48);
+    env.sink[0].ready_pct = 70;
+    env.sink[1].ready_pct = 70;
+    env.bring_up();
+    env.clear_counters();
+    start_traffic(6000, 6000);
+    finish_traffic(1'b1, 100000);
+    expect_no_naks();
+  endtask
+
+  task test_slot_positions();
+    env.watchdog_limit = 200000;
+    random_skew(4);
+    env.bring_up();
+    env.clear_counters();
+    env.measure_latency = 1'b1;
+    env.source[0].lone = 1'b1;
+    env.source[1].lone = 1'b1;
+    env.source[0].lone_gap_max = 90;
+    env.source[1].lone_gap_max = 90;
+    start_traffic(150, 150);
+    env.wait_delivered(60000);
+    for (int s = 0; s < 5; s++) begin
+      $display("INFO lone flits in slot %0d: %0d", s, env.latency_count[s]);
+      if (env.latency_count[s] == 0) env.error($sformatf("no lone flit went out in slot %0d", s));
+    end
+    env.source[0].lone = 1'b0;
+    env.source[1].lone = 1'b0;
+    env.source[0].gap_pct = 85;
+    env.source[1].gap_pct = 85;
+    start_traffic(800, 800);
+    finish_traffic(1'b1, 60000);
+    expect_no_naks();
+  endtask
+
+  task test_no_nak_under_load();
+    env.watchdog_limit = 200000;
+    env.status_period = 32;
+    random_skew(48);
+    full_load();
+    env.bring_up();
+    env.clear_counters();
+    start_traffic(6000, 6000);
+    finish_traffic(1'b1, 100000);
+    expect_no_naks();
+  endtask
+
+  task test_ctrl_ahead_of_data();
+    env.watchdog_limit = 250000;
+    env.lane_mask = 8'h01;
+    env.data_mask[0] = 8'h01;
+    env.data_mask[1] = 8'h01;
+    env.status_period = 16;
+    env.source[0].gap_pct = 30;
+    env.source[1].gap_pct = 30;
+    env.bring_up();
+    env.clear_counters();
+    start_traffic(1200, 1200);
+    finish_traffic(1'b1, 150000);
+    expect_no_naks();
+  endtask
+
+  task test_random_errors();
+    int perm[8];
+    env.watchdog_limit = 300000;
+    random_skew(16);
+    for (int d = 0; d < 2; d++) begin
+      foreach (perm[l]) perm[l] = l;
+      perm.shuffle();
+      for (int l = 0; l < 8; l++) begin
+        // lane crossing: TX lane l lands on RX lane perm[l]
+        env.lanes[d][l].rx_lane = perm[l];
+        set_errors(d, l, 20000, 1500, 1000);
+      end
+    end
+    env.bring_up();
+    env.clear_counters();
+    env.set_injection(1'b1);
+    start_traffic(5000, 5000);
+    finish_traffic(1'b1, 200000);
+    for (int d = 0; d < 2; d++) begin
+      $display("INFO %s: %0d DATA copies lost on the lanes, %0d replays, %0d NAKs", env.model[d].name,
+               env.model[d].destroyed_data, env.model[d].replay_tx, env.model[d].nak_tx);
+      if (env.model[d].destroyed_data == 0) env.error($sformatf("%s: no DATA was lost, the test proves nothing", env.model[d].name));
+    end
+  endtask
+
+  task test_seq_wrap_replay();
+    gfl_hook_first_tx hook = new(0);
+    bit wrapped = 1'b0;
+    env.watchdog_limit = 250000;
+    hook.targets.push_back(4093);
+    env.hook = hook;
+    full_load();
+    env.bring_up();
+    env.clear_counters();
+    start_traffic(5600, 1500);
+    finish_traffic(1'b1, 150000);
+    if (hook.hit.size() != 1) env.error("the codeword carrying flit 4093 was not spoiled");
+    if (!env.model[0].replays.exists(4093)) env.error("flit 4093 was not replayed");
+    for (longint i = 4096; i < 4300; i++) if (env.model[0].replays.exists(i)) wrapped = 1'b1;
+    if (!wrapped) env.error("the replay of 4093 did not run past sequence 4095");
+  endtask
+
+  task test_uncorr_oldest();
+    gfl_hook_first_tx hook = new(0);
+    env.watchdog_limit = 250000;
+    hook.targets.push_back(8);
+    env.hook = hook;
+    env.bring_up();
+    env.clear_counters();
+    for (int burst = 0; burst < 10; burst++) begin
+      env.source[0].start(4);
+      env.wait_delivered(30000);
+      env.clocks(rng.range(200, 500));
+    end
+    finish_traffic(1'b1, 30000);
+    if (hook.hit.size() != 1) env.error("the codeword carrying flit 8 was not spoiled");
+    if (!env.model[0].replays.exists(8)) env.error("flit 8 was not replayed");
+    if (env.link_count[0][6] != 0) env.error("A needed an ack timeout to recover the oldest flit");
+  endtask
+
+  task test_nak_lost();
+    gfl_hook_nak hook = new(0);
+    env.watchdog_limit = 250000;
+    env.nak_period = 1024;
+    env.ack_timeout = 4096;
+    hook.targets.push_back(300);
+    hook.naks_to_spoil = 1;
+    env.hook = hook;
+    env.bring_up();
+    env.clear_counters();
+    start_traffic(2500, 600);
+    finish_traffic(1'b1, 100000);
+    if (hook.hit.size() != 1 || hook.naks_spoiled != 1) begin
+      env.error($sformatf("expected flit 300 and one NAK spoiled, got %0d and %0d", hook.hit.size(),
+                          hook.naks_spoiled));
+    end
+    if (env.link_count[1][4] < 2 && env.link_count[0][6] == 0) begin
+      env.error("the lost NAK was neither sent again nor covered by an ack timeout");
+    end
+  endtask
+
+  task test_marker_boundary();
+    env.watchdog_limit = 400000;
+    env.marker_ivl = 4;
+    random_skew(8);
+    for (int d = 0; d < 2; d++) begin
+      for (int l = 0; l < 8; l++) begin
+        env.lanes[d][l].bit_offset = rng.range(1, 159);
+        env.lanes[d][l].jitter_den = 6;
+        env.lanes[d][l].marker_bit_errors = GFL_MARKER_MAX_ERR;
+      end
+    end
+    env.bring_up(80000);
+    env.clear_counters();
+    env.set_injection(1'b1);
+    start_traffic(2000, 2000);
+    finish_traffic(1'b1, 100000);
+    expect_no_naks();
+  endtask
+
+  task test_rst_n_traffic();
+    env.watchdog_limit = 400000;
+    random_skew(48);
+    env.lanes[0][0].skew = 48;
+    env.lanes[1][0].skew = 48;
+    env.lanes[0][7].skew = 0;
+    env.lanes[1][7].skew = 0;
+    full_load();
+    env.sink[0].ready_pct = 90;
+    env.sink[1].ready_pct = 90;
+    env.bring_up();
+    env.clear_counters();
+    start_traffic(9000, 9000);
+    env.clocks(3000);
+    reset_mid_traffic(0, 20);
+    wait_back_up();
+    finish_traffic(1'b0, 200000);
+    env.compare(1, "CNT_REINIT", env.link_count[1][12], 1, 1000);
+  endtask
+
+  task test_link_soft_reset();
+    env.watchdog_limit = 400000;
+    random_skew(48);
+    full_load();
+    env.bring_up();
+    env.clear_counters();
+    start_traffic(9000, 9000);
+    env.clocks(3000);
+    reset_event();
+    link_soft_reset(0, 300);
+    wait_back_up();
+    finish_traffic(1'b0, 200000);
+    env.compare(0, "CNT_REINIT", env.link_count[0][12], 1, 1000);
+    env.compare(1, "CNT_REINIT", env.link_count[1][12], 1, 1000);
+  endtask
+
+  task test_lane_soft_reset();
+    gfl_apb_req release_req;
+    gfl_apb_req first_req;
+    env.watchdog_limit = 400000;
+    random_skew(48);
+    full_load();
+    env.bring_up();
+    env.clear_counters();
+    start_traffic(9000, 9000);
+    env.clocks(3000);
+    // Codewords cut by the lane reset are not seen by the lane decoder, so
+    // the NAK contents are not checked from here on.
+    unanchor();
+    env.write(0, GFL_REG_LANE_RST, 8'h08);
+    env.clocks(400);
+    release_req = env.apb[0].post(1'b1, GFL_REG_LANE_RST, 0);
+    first_req = env.apb[0].post(1'b0, GFL_REG_ID, 0);
+    env.apb[0].wait_done(first_req);
+    check_first_access(release_req, first_req, "lane soft reset");
+    if (!env.source[0].offering) env.error("source had no beat on offer after the lane soft reset");
+    finish_traffic(1'b0, 200000);
+    env.compare(0, "CNT_REINIT", env.link_count[0][12], 0, 0);
+    env.compare(1, "CNT_REINIT", env.link_count[1][12], 0, 0);
+  endtask
+
+  task test_rst_equal_epoch();
+    bit [31:0] status;
+    env.watchdog_limit = 400000;
+    random_skew(48);
+    full_load();
+    env.bring_up();
+    env.clear_counters();
+    env.read(1, GFL_REG_LINK_STATUS, status);
+    if (status[GFL_LS_PEER_VALID_BIT] != 1'b1 || status[GFL_LS_PEER_EPOCH_LSB+:2] != 2'd0) begin
+      env.error($sformatf("B LINK_STATUS 0x%08h: peer epoch 0 not stored", status));
+    end
+    start_traffic(9000, 9000);
+    env.clocks(env.init_guard + 2000);
+    reset_mid_traffic(0, 20);
+    env.read(0, GFL_REG_LINK_STATUS, status);
+    if (status[GFL_LS_EPOCH_LSB+:2] != 2'd0) env.error($sformatf("A epoch after rst_n is %0d", status[5:4]));
+    wait_back_up();
+    finish_traffic(1'b0, 200000);
+    env.compare(1, "CNT_REINIT", env.link_count[1][12], 1, 1000);
+  endtask
+
+  task test_init_lost();
+    gfl_hook_init hook = new(env.seed);
+    env.watchdog_limit = 300000;
+    random_skew(48);
+    hook.percent = 60;
+    hook.armed = 1'b1;
+    env.hook = hook;
+    env.bring_up(150000);
+    hook.armed = 1'b0;
+    env.clocks(500);
+    $display("INFO codewords with INIT spoiled during bring-up: %0d", hook.spoiled);
+    if (hook.spoiled == 0) env.error("no INIT was lost during bring-up");
+    env.clear_counters();
+    start_traffic(1500, 1500);
+    finish_traffic(1'b1, 100000);
+  endtask
+
+  task test_soft_reset_wrap();
+    bit [31:0] status;
+    int epoch_before;
+    env.watchdog_limit = 400000;
+    random_skew(48);
+    full_load();
+    env.bring_up();
+    env.clear_counters();
+    start_traffic(9000, 9000);
+    env.clocks(2000);
+    env.read(0, GFL_REG_LINK_STATUS, status);
+    epoch_before = status[GFL_LS_EPOCH_LSB+:2];
+    reset_event();
+    for (int i = 0; i < 4; i++) begin
+      link_soft_reset(0, 40);
+      env.clocks(rng.range(60, 200));
+    end
+    env.read(0, GFL_REG_LINK_STATUS, status);
+    if (status[GFL_LS_EPOCH_LSB+:2] != 2'(epoch_before)) begin
+      env.error($sformatf("A epoch %0d after four link soft resets, %0d before", status[5:4], epoch_before));
+    end
+    wait_back_up();
+    finish_traffic(1'b0, 200000);
+    env.compare(0, "CNT_REINIT", env.link_count[0][12], 4, 1000);
+    env.compare(1, "CNT_REINIT", env.link_count[1][12], 1, 1000);
+  endtask
+
+  task test_rx_hold_reinit();
+    bit [1919:0] held;
+    env.watchdog_limit = 400000;
+    random_skew(48);
+    full_load();
+    env.bring_up();
+    env.clear_counters();
+    start_traffic(9000, 2000);
+    env.clocks(2000);
+    env.sink[1].hold_low = 1'b1;
+    env.clocks(100);
+    if (env.vif[1].m_axis_tvalid !== 1'b1) env.error("B offered no beat while its client held tready low");
+    held = env.vif[1].m_axis_tdata;
+    reset_event();
+    link_soft_reset(0, 300);
+    env.clocks(3000);
+    if (env.vif[1].m_axis_tvalid !== 1'b1 || env.vif[1].m_axis_tdata !== held) begin
+      env.error("B's offered beat did not survive the re-initialization");
+    end
+    env.sink[1].hold_low = 1'b0;
+    wait_back_up();
+    finish_traffic(1'b0, 200000);
+  endtask
+
+  task test_holdoff_alias();
+    gfl_hook_first_tx hook = new(0);
+    gfl_tb_dir_model ab;
+    env.watchdog_limit = 250000;
+    env.holdoff_period = 8000;
+    env.nak_period = 6000;
+    env.ack_timeout = 30000;
+    hook.targets.push_back(100);
+    hook.targets.push_back(1124);
+    env.hook = hook;
+    full_load();
+    env.bring_up();
+    env.clear_counters();
+    start_traffic(3000, 300);
+    finish_traffic(1'b1, 150000);
+    ab = env.model[0];
+    if (hook.hit.size() != 2) env.error($sformatf("%0d of the two chosen flits were spoiled", hook.hit.size()));
+    foreach (hook.hit[i]) begin
+      longint index = hook.hit[i];
+      int count = ab.replays.exists(index) ? ab.replays[index] : 0;
+      if (count != 1) env.error($sformatf("flit %0d replayed %0d times", index, count));
+      if (ab.first_good_replay_rx.exists(index) && ab.destroyed_first_rx.exists(index)) begin
+        longint wait_cycles = ab.first_good_replay_rx[index] - ab.destroyed_first_rx[index];
+        $display("INFO flit %0d recovered %0d cycles after it was lost", index, wait_cycles);
+        if (wait_cycles > env.nak_period / 2) env.error($sformatf("flit %0d waited %0d cycles for its replay", index, wait_cycles));
+      end
+    end
+    if (env.link_count[0][6] != 0) env.error("A needed an ack timeout");
+  endtask
+
+  task test_lane_removal();
+    env.watchdog_limit = 400000;
+    random_skew(48);
+    for (int d = 0; d < 2; d++) for (int l = 0; l < 8; l++) if (l != 5) set_errors(d, l, 10000, 800, 0);
+    env.bring_up();
+    env.clear_counters();
+    env.set_injection(1'b1);
+    start_traffic(9000, 9000);
+    env.clocks(2500);
+    set_data_lanes(8'hdf);
+    env.clocks(1500);
+    env.lane_mask = 8'hdf;
+    fork
+      env.write(0, GFL_REG_LANE_TX_EN, 8'hdf);
+      env.write(1, GFL_REG_LANE_TX_EN, 8'hdf);
+    join
+    finish_traffic(1'b0, 200000);
+    for (int id = 0; id < 2; id++) begin
+      env.compare(id, "CNT_ACK_TIMEOUT", env.link_count[id][6], 0, 0);
+      env.compare(id, "CNT_LOST", env.link_count[id][13], 1, 100000);
+      env.compare(id, "CNT_REINIT", env.link_count[id][12], 0, 0);
+    end
+  endtask
+
+  task test_one_lane_relock();
+    env.watchdog_limit = 300000;
+    env.lane_mask = 8'h01;
+    env.data_mask[0] = 8'h01;
+    env.data_mask[1] = 8'h01;
+    env.bring_up();
+    env.clear_counters();
+    env.source[1].gap_pct = 20;
+    start_traffic(400, 3000);
+    while (env.source[0].remaining > 0 || env.source[0].offering || env.outstanding(0) > 0) env.clocks(20);
+    env.lanes[0][0].mode = GFL_LANE_SILENT;
+    env.lanes[0][0].maybe_lost_until = 64'h7fff_ffff_ffff_ffff;
+    env.clocks(env.nobeat_timeout + env.status_period + 800);
+    env.lanes[0][0].mode = GFL_LANE_NORMAL;
+    env.lanes[0][0].maybe_lost_until = env.cycle + 6 * (34 * env.marker_ivl + 1);
+    env.source[0].start(1500);
+    env.lock_loss_low[1][0] = 1;
+    env.lock_loss_high[1][0] = 1;
+    finish_traffic(1'b1, 200000);
+    expect_no_naks();
+  endtask
+
+  task test_backpressure_long();
+    env.watchdog_limit = 400000;
+    env.ack_timeout = 40000;
+    full_load();
+    env.sink[1].ready_pct = 90;
+    env.sink[1].stall_per_100k = 40;
+    env.sink[1].stall_min = 3000;
+    env.sink[1].stall_max = 6000;
+    env.sink[0].stall_per_100k = 10;
+    env.sink[0].stall_min = 1000;
+    env.sink[0].stall_max = 2000;
+    env.bring_up();
+    env.clear_counters();
+    start_traffic(7000, 2000);
+    finish_traffic(1'b1, 300000);
+    expect_no_naks();
+    $display("INFO longest run of A's source blocked: %0d cycles", env.source[0].blocked_run_max);
+    if (env.source[0].blocked_run_max < 1000) env.error("B's stalls never throttled A");
+  endtask
+
+  task latency_round(string mode);
+    longint worst = 0;
+    for (int s = 0; s < 5; s++) begin
+      env.latency_max[s] = 0;
+      env.latency_count[s] = 0;
+    end
+    env.source[0].lone = 1'b1;
+    env.source[0].lone_gap_max = 90;
+    env.source[0].start(300);
+    env.wait_delivered(100000);
+    for (int s = 0; s < 5; s++) begin
+      $display("MEASURE top_latency_%s_slot%0d %0d cycles", mode, s, env.latency_max[s]);
+      if (env.latency_count[s] == 0) env.error($sformatf("%s: no lone flit went out in slot %0d", mode, s));
+      if (env.latency_max[s] > worst) worst = env.latency_max[s];
+    end
+    $display("MEASURE top_latency_%s_max %0d cycles", mode, worst);
+    if (mode != "pam4_correcting" && worst > 150) begin
+      env.error($sformatf("%s latency %0d cycles is over the 150-cycle target", mode, worst));
+    end
+  endtask
+
+  // One full codeword per lane at once, so the flits of every lane meet at
+  // the merge
+  task latency_burst(string mode);
+    longint worst = 0;
+    for (int s = 0; s < 5; s++) begin
+      env.latency_max[s] = 0;
+      env.latency_count[s] = 0;
+    end
+    env.source[0].lone = 1'b0;
+    env.source[0].gap_pct = 0;
+    env.source[0].weight_both = 1;
+    env.source[0].weight_low = 0;
+    env.source[0].weight_high = 0;
+    env.source[0].weight_none = 0;
+    for (int round = 0; round < 12; round++) begin
+      env.source[0].start(40);
+      env.wait_delivered(20000);
+      env.clocks(rng.range(100, 300));
+    end
+    for (int s = 0; s < 5; s++) if (env.latency_max[s] > worst) worst = env.latency_max[s];
+    $display("MEASURE top_latency_%s_max %0d cycles", mode, worst);
+    if (worst > 150) env.error($sformatf("%s latency %0d cycles is over the 150-cycle target", mode, worst));
+  endtask
+
+  task test_latency();
+    env.watchdog_limit = 300000;
+    set_delay(1);
+    for (int d = 0; d < 2; d++) for (int l = 0; l < 8; l++) env.lanes[d][l].jitter_den = 0;
+    env.sink[0].ready_pct = 100;
+    env.sink[1].ready_pct = 100;
+    env.bring_up();
+    env.clear_counters();
+    env.measure_latency = 1'b1;
+    latency_round("pam4");
+    latency_burst("pam4_burst40");
+    set_rates_live(8'hff);
+    env.clocks(1000);
+    latency_round("nrz");
+    set_rates_live(8'h00);
+    for (int l = 0; l < 8; l++) env.lanes[0][l].every_cw_corr = 1'b1;
+    env.set_injection(1'b1);
+    env.clocks(300);
+    latency_round("pam4_correcting");
+    finish_traffic(1'b1, 30000);
+  endtask
+
+  task goodput_pair(string label, int delay, bit measure_bound);
+    real with_errors_ab, with_errors_ba, clean_ab, clean_ba;
+    set_delay(delay);
+    env.set_injection(1'b1);
+    if (measure_bound) begin
+      int loop;
+      real bound;
+      stop_traffic();
+      env.wait_delivered(100000);
+      measure_loop(9, loop);
+      bound = lane_capacity(env.lane_mask);
+      if (real'(env.window) / real'(loop) < bound) bound = real'(env.window) / real'(loop);
+      $display("MEASURE top_goodput_%s_loop %0d cycles", label, loop);
+      $display("MEASURE top_goodput_%s_window_bound %0.4f flits/cycle", label, bound);
+      full_load();
+      start_traffic(64'd1 << 40, 64'd1 << 40);
+    end
+    env.clocks(3000);
+    measure_rate(8000, with_errors_ab, with_errors_ba);
+    env.set_injection(1'b0);
+    env.clocks(3000);
+    measure_rate(8000, clean_ab, clean_ba);
+    $display("MEASURE top_goodput_%s_error_free %0.4f flits/cycle", label, clean_ab);
+    $display("MEASURE top_goodput_%s_with_errors %0.4f flits/cycle", label, with_errors_ab);
+    $display("MEASURE top_goodput_%s_ratio %0.2f %%", label, 100.0 * with_errors_ab / clean_ab);
+    $display("MEASURE top_goodput_%s_ratio_b_to_a %0.2f %%", label, 100.0 * with_errors_ba / clean_ba);
+    if (with_errors_ab < 0.98 * clean_ab) $display("INFO %s: goodput under the 98%% target", label);
+  endtask
+
+  task test_goodput();
+    int loop;
+    int delay = 60;
+    env.watchdog_limit = 600000;
+    random_skew(8);
+    for (int d = 0; d < 2; d++) for (int l = 0; l < 8; l++) set_errors(d, l, 50000, 500, 0);
+    set_delay(delay);
+    env.bring_up();
+    env.clear_counters();
+    env.set_injection(1'b1);
+    measure_loop(15, loop);
+    $display("INFO loop %0d cycles at a lane delay of %0d", loop, delay);
+    if (loop > 0 && loop < 360) delay = delay + (360 - loop) / 2;
+    set_delay(delay);
+    env.clocks(1000);
+    measure_loop(15, loop);
+    $display("MEASURE top_goodput_loop %0d cycles", loop);
+    $display("MEASURE top_goodput_lane_delay %0d cycles", delay);
+    full_load();
+    start_traffic(64'd1 << 40, 64'd1 << 40);
+    goodput_pair("loop_1us", delay, 1'b0);
+    goodput_pair("lane_rt_1us", 180, 1'b1);
+    goodput_pair("lane_rt_2us", 360, 1'b1);
+    stop_traffic();
+    finish_traffic(1'b1, 100000);
+  endtask
+
+  task test_goodput_mix();
+    int masks[4] = '{8'h01, 8'h03, 8'h0f, 8'hff};
+    int mixes[3] = '{8'h00, 8'hff, 8'haa};
+    string mix_names[3] = '{"pam4", "nrz", "mixed"};
+    env.watchdog_limit = 800000;
+    random_skew(48);
+    full_load();
+    env.bring_up();
+    fork
+      env.write(0, GFL_REG_STATUS_PERIOD, 8192);
+      env.write(1, GFL_REG_STATUS_PERIOD, 8192);
+    join
+    env.clear_counters();
+    start_traffic(64'd1 << 40, 64'd1 << 40);
+    foreach (masks[c]) begin
+      foreach (mixes[m]) begin
+        real rate_ab, rate_ba, capacity;
+        if (masks[c] == 8'h01 && m == 2) continue;
+        set_rates_live(mixes[m] & masks[c]);
+        set_data_lanes(masks[c]);
+        env.clocks(2000);
+        measure_rate(5000, rate_ab, rate_ba);
+        capacity = lane_capacity(masks[c]);
+        $display("MEASURE top_goodput_mix_%0d_lanes_%s %0.2f %% (%0.4f of %0.4f flits/cycle, B to A %0.4f)",
+                 $countones(masks[c]), mix_names[m], 100.0 * rate_ab / capacity, rate_ab, capacity, rate_ba);
+        if (rate_ab < 0.98 * capacity) begin
+          env.error($sformatf("%0d lanes %s: goodput %0.4f below 98%% of %0.4f", $countones(masks[c]),
+                              mix_names[m], rate_ab, capacity));
+        end
+      end
+    end
+    stop_traffic();
+    finish_traffic(1'b1, 100000);
+  endtask
+
+  // APB REGISTER TEST
+  task access(int id, bit write, bit [11:0] addr, bit [31:0] wdata, output bit [31:0] rdata,
+              output bit slverr);
+    gfl_apb_req req = env.apb[id].post(write, addr, wdata);
+    env.apb[id].wait_done(req);
+    rdata = req.rdata;
+    slverr = req.slverr;
+  endtask
+
+  task check_rw(int id, bit [11:0] addr, int width, bit [31:0] reset_value, string name);
+    bit [31:0] mask = width >= 32 ? 32'hffff_ffff : (32'd1 << width) - 1;
+    bit [31:0] value;
+    bit slverr;
+    bit [31:0] patterns[3];
+    patterns[0] = rng.next32();
+    patterns[1] = ~patterns[0];
+    patterns[2] = reset_value;
+    foreach (patterns[p]) begin
+      access(id, 1'b1, addr, patterns[p], value, slverr);
+      if (slverr) env.error($sformatf("%s: pslverr on write", name));
+      access(id, 1'b0, addr, 0, value, slverr);
+      if (slverr || value != (patterns[p] & mask)) begin
+        env.error($sformatf("%s: wrote 0x%08h, read 0x%08h (field mask 0x%08h)", name, patterns[p], value, mask));
+      end
+    end
+  endtask
+
+  task check_ro(int id, bit [11:0] addr, string name);
+    bit [31:0] first_value, second_value, unused;
+    bit slverr;
+    access(id, 1'b0, addr, 0, first_value, slverr);
+    if (slverr) env.error($sformatf("%s: pslverr on read", name));
+    access(id, 1'b1, addr, ~first_value, unused, slverr);
+    if (!slverr) env.error($sformatf("%s: no pslverr on a write to a read-only register", name));
+    if (addr == GFL_REG_ID) begin
+      access(id, 1'b0, addr, 0, second_value, slverr);
+      if (second_value != first_value) env.error($sformatf("%s: write changed it to 0x%08h", name, second_value));
+    end
+  endtask
+
+  // irq follows IRQ_STATUS and IRQ_ENABLE in the same cycle
+  task expect_irq(int id, bit level, string what);
+    env.clocks(1);
+    if (env.vif[id].irq !== level) env.error($sformatf("irq is %b after %s", env.vif[id].irq, what));
+  endtask
+
+  task test_apb_regs();
+    bit [31:0] value;
+    bit slverr;
+    bit [11:0] unmapped[7] = '{12'h058, 12'h07c, 12'h094, 12'h0c8, 12'h13c, 12'h280, 12'hffc};
+    env.watchdog_limit = 200000;
+    while (env.reset_hold[0] > 0 || env.reset_hold[1] > 0) env.clocks(1);
+    env.clocks(4);
+
+    // RESET VALUES
+    for (int id = 0; id < 2; id++) begin
+      env.apb[id].expect_value(GFL_REG_ID, GFL_ID_VALUE, 32'hffff_ffff, "ID");
+      env.apb[id].expect_value(GFL_REG_LINK_CTRL, 0, 32'hffff_ffff, "LINK_CTRL reset");
+      env.apb[id].expect_value(GFL_REG_LANE_TX_EN, GFL_RST_LANE_TX_EN, 32'hffff_ffff, "LANE_TX_EN reset");
+      env.apb[id].expect_value(GFL_REG_LANE_DATA_EN, GFL_RST_LANE_DATA_EN, 32'hffff_ffff, "LANE_DATA_EN reset");
+      env.apb[id].expect_value(GFL_REG_LANE_RATE, GFL_RST_LANE_RATE, 32'hffff_ffff, "LANE_RATE reset");
+      env.apb[id].expect_value(GFL_REG_LANE_RST, 0, 32'hffff_ffff, "LANE_RST reset");
+      env.apb[id].expect_value(GFL_REG_WINDOW, GFL_RST_WINDOW, 32'hffff_ffff, "WINDOW reset");
+      env.apb[id].expect_value(GFL_REG_MARKER_IVL, GFL_RST_MARKER_IVL, 32'hffff_ffff, "MARKER_IVL reset");
+      env.apb[id].expect_value(GFL_REG_LOCK_GOOD, GFL_RST_LOCK_GOOD, 32'hffff_ffff, "LOCK_GOOD reset");
+      env.apb[id].expect_value(GFL_REG_LOSS_BAD, GFL_RST_LOSS_BAD, 32'hffff_ffff, "LOSS_BAD reset");
+      env.apb[id].expect_value(GFL_REG_LOSS_UNCORR, GFL_RST_LOSS_UNCORR, 32'hffff_ffff, "LOSS_UNCORR reset");
+      env.apb[id].expect_value(GFL_REG_NOBEAT_TIMEOUT, GFL_RST_NOBEAT_TIMEOUT, 32'hffff_ffff, "NOBEAT_TIMEOUT reset");
+      env.apb[id].expect_value(GFL_REG_NAK_PERIOD, GFL_RST_NAK_PERIOD, 32'hffff_ffff, "NAK_PERIOD reset");
+      env.apb[id].expect_value(GFL_REG_HOLDOFF_PERIOD, GFL_RST_HOLDOFF_PERIOD, 32'hffff_ffff, "HOLDOFF_PERIOD reset");
+      env.apb[id].expect_value(GFL_REG_ACK_TIMEOUT, GFL_RST_ACK_TIMEOUT, 32'hffff_ffff, "ACK_TIMEOUT reset");
+      env.apb[id].expect_value(GFL_REG_STATUS_PERIOD, GFL_RST_STATUS_PERIOD, 32'hffff_ffff, "STATUS_PERIOD reset");
+      env.apb[id].expect_value(GFL_REG_INIT_PERIOD, GFL_RST_INIT_PERIOD, 32'hffff_ffff, "INIT_PERIOD reset");
+      env.apb[id].expect_value(GFL_REG_LINKDOWN_TIMEOUT, GFL_RST_LINKDOWN_TIMEOUT, 32'hffff_ffff, "LINKDOWN_TIMEOUT reset");
+      env.apb[id].expect_value(GFL_REG_INIT_GUARD, GFL_RST_INIT_GUARD, 32'hffff_ffff, "INIT_GUARD reset");
+      env.apb[id].expect_value(GFL_REG_HEALTH_WINDOW, GFL_RST_HEALTH_WINDOW, 32'hffff_ffff, "HEALTH_WINDOW reset");
+      env.apb[id].expect_value(GFL_REG_HEALTH_UNCORR, GFL_RST_HEALTH_UNCORR, 32'hffff_ffff, "HEALTH_UNCORR reset");
+      env.apb[id].expect_value(GFL_REG_IRQ_ENABLE, 0, 32'hffff_ffff, "IRQ_ENABLE reset");
+      env.apb[id].expect_value(GFL_REG_LANE_LOCK, 0, 32'hffff_ffff, "LANE_LOCK after reset");
+      env.apb[id].expect_value(GFL_REG_FAR_LANES, 0, 32'hffff_ffff, "FAR_LANES after reset");
+      env.apb[id].expect_value(GFL_REG_LINK_STATUS, GFL_LINK_INIT, 32'h0000_0733, "LINK_STATUS after reset");
+      for (int c = 0; c < GFL_TB_LINK_COUNTERS; c++) begin
+        env.apb[id].expect_value(env.link_counter_addr(c), 0, 32'hffff_ffff, {env.counter_name(c), " after reset"});
+      end
+      for (int l = 0; l < 8; l++) for (int c = 0; c < 4; c++) begin
+        env.apb[id].expect_value(env.lane_counter_addr(l, c), 0, 32'hffff_ffff, $sformatf("lane %0d counter %0d after reset", l, c));
+      end
+      if (env.vif[id].irq !== 1'b0) env.error("irq high after reset");
+    end
+
+    // ADDRESS DECODE
+    access(0, 1'b0, GFL_REG_ID | 12'h003, 0, value, slverr);
+    if (slverr || value != GFL_ID_VALUE) env.error($sformatf("ID at offset 3 read 0x%08h slverr %0d", value, slverr));
+    foreach (unmapped[i]) begin
+      access(0, 1'b0, unmapped[i], 0, value, slverr);
+      if (!slverr || value != 0) env.error($sformatf("unmapped 0x%03h read 0x%08h slverr %0d", unmapped[i], value, slverr));
+      access(0, 1'b1, unmapped[i], 32'hffff_ffff, value, slverr);
+      if (!slverr) env.error($sformatf("unmapped 0x%03h write without pslverr", unmapped[i]));
+    end
+
+    // READ-ONLY REGISTERS
+    check_ro(0, GFL_REG_ID, "ID");
+    check_ro(0, GFL_REG_LANE_LOCK, "LANE_LOCK");
+    check_ro(0, GFL_REG_LINK_STATUS, "LINK_STATUS");
+    check_ro(0, GFL_REG_FAR_LANES, "FAR_LANES");
+    check_ro(0, GFL_REG_LOCAL_LANES, "LOCAL_LANES");
+    check_ro(0, GFL_REG_LANE_ID, "LANE_ID");
+
+    // READ-WRITE REGISTERS
+    // The lanes are stopped first, so a marker interval written on the way
+    // never reaches a running framer.
+    env.write(0, GFL_REG_LANE_TX_EN, 0);
+    check_rw(0, GFL_REG_LANE_RATE, 8, GFL_RST_LANE_RATE, "LANE_RATE");
+    check_rw(0, GFL_REG_LANE_DATA_EN, 8, GFL_RST_LANE_DATA_EN, "LANE_DATA_EN");
+    check_rw(0, GFL_REG_WINDOW, 11, GFL_RST_WINDOW, "WINDOW");
+    check_rw(0, GFL_REG_MARKER_IVL, 12, GFL_RST_MARKER_IVL, "MARKER_IVL");
+    check_rw(0, GFL_REG_LOCK_GOOD, 4, GFL_RST_LOCK_GOOD, "LOCK_GOOD");
+    check_rw(0, GFL_REG_LOSS_BAD, 4, GFL_RST_LOSS_BAD, "LOSS_BAD");
+    check_rw(0, GFL_REG_LOSS_UNCORR, 8, GFL_RST_LOSS_UNCORR, "LOSS_UNCORR");
+    check_rw(0, GFL_REG_NOBEAT_TIMEOUT, 20, GFL_RST_NOBEAT_TIMEOUT, "NOBEAT_TIMEOUT");
+    check_rw(0, GFL_REG_NAK_PERIOD, 20, GFL_RST_NAK_PERIOD, "NAK_PERIOD");
+    check_rw(0, GFL_REG_HOLDOFF_PERIOD, 20, GFL_RST_HOLDOFF_PERIOD, "HOLDOFF_PERIOD");
+    check_rw(0, GFL_REG_ACK_TIMEOUT, 20, GFL_RST_ACK_TIMEOUT, "ACK_TIMEOUT");
+    check_rw(0, GFL_REG_STATUS_PERIOD, 20, GFL_RST_STATUS_PERIOD, "STATUS_PERIOD");
+    check_rw(0, GFL_REG_INIT_PERIOD, 20, GFL_RST_INIT_PERIOD, "INIT_PERIOD");
+    check_rw(0, GFL_REG_LINKDOWN_TIMEOUT, 20, GFL_RST_LINKDOWN_TIMEOUT, "LINKDOWN_TIMEOUT");
+    check_rw(0, GFL_REG_INIT_GUARD, 20, GFL_RST_INIT_GUARD, "INIT_GUARD");
+    check_rw(0, GFL_REG_HEALTH_WINDOW, 12, GFL_RST_HEALTH_WINDOW, "HEALTH_WINDOW");
+    check_rw(0, GFL_REG_HEALTH_UNCORR, 8, GFL_RST_HEALTH_UNCORR, "HEALTH_UNCORR");
+    check_rw(0, GFL_REG_IRQ_ENABLE, GFL_IRQ_W, 0, "IRQ_ENABLE");
+    check_rw(0, GFL_REG_LANE_RST, 8, 0, "LANE_RST");
+    check_rw(0, GFL_REG_LINK_CTRL, 1, 0, "LINK_CTRL");
+    check_rw(0, GFL_REG_LANE_TX_EN, 8, GFL_RST_LANE_TX_EN, "LANE_TX_EN");
+
+    // LINK UP, COUNTERS AND INTERRUPTS
+    env.bring_up();
+    env.source[0].start(20);
+    env.wait_delivered(20000);
+    env.clocks(500);
+    env.apb[0].expect_value(GFL_REG_CNT_TX_FLITS, 20, 32'hffff_ffff, "CNT_TX_FLITS after 20 flits");
+    env.apb[1].expect_value(GFL_REG_CNT_RX_FLITS, 20, 32'hffff_ffff, "CNT_RX_FLITS after 20 flits");
+    env.write(0, GFL_REG_CNT_TX_FLITS, 32'h1234_5678);
+    env.apb[0].expect_value(GFL_REG_CNT_TX_FLITS, 0, 32'hffff_ffff, "CNT_TX_FLITS after a clear");
+    env.write(1, GFL_REG_CNT_RX_FLITS, 0);
+    env.apb[1].expect_value(GFL_REG_CNT_RX_FLITS, 0, 32'hffff_ffff, "CNT_RX_FLITS after a clear");
+    env.apb[0].expect_value(GFL_REG_LANE_LOCK, 32'h0000_00ff, 32'hffff_ffff, "LANE_LOCK with the link up");
+    env.apb[0].expect_value(GFL_REG_LINK_STATUS, GFL_LINK_UP | (1 << GFL_LS_PEER_VALID_BIT), 32'h0000_0403,
+                            "LINK_STATUS with the link up");
+
+    env.apb[0].expect_value(GFL_REG_IRQ_STATUS, (1 << GFL_IRQ_LINK_UP) | (1 << GFL_IRQ_LANE_LOCK),
+                            (1 << GFL_IRQ_LINK_UP) | (1 << GFL_IRQ_LANE_LOCK), "IRQ_STATUS after bring-up");
+    expect_irq(0, 1'b0, "bring-up with every interrupt disabled");
+    env.write(0, GFL_REG_IRQ_ENABLE, 1 << GFL_IRQ_LINK_UP);
+    expect_irq(0, 1'b1, "enabling the link-up interrupt");
+    env.write(0, GFL_REG_IRQ_STATUS, 0);
+    expect_irq(0, 1'b1, "writing zero to IRQ_STATUS");
+    env.write(0, GFL_REG_IRQ_STATUS, 1 << GFL_IRQ_LINK_UP);
+    env.apb[0].expect_value(GFL_REG_IRQ_STATUS, 0, 1 << GFL_IRQ_LINK_UP, "IRQ_STATUS link-up bit after W1C");
+    expect_irq(0, 1'b0, "clearing the link-up bit");
+    env.write(0, GFL_REG_IRQ_STATUS, 32'hf);
+    env.write(0, GFL_REG_IRQ_ENABLE, 1 << GFL_IRQ_LINK_DOWN);
+    expect_irq(0, 1'b0, "enabling link-down with the bit clear");
+    reset_event();
+    env.write(0, GFL_REG_LINK_CTRL, 1, GFL_APB_ACT_SOFT_RESET, 1);
+    env.clocks(20);
+    env.apb[0].expect_value(GFL_REG_IRQ_STATUS, 1 << GFL_IRQ_LINK_DOWN, 1 << GFL_IRQ_LINK_DOWN, "IRQ_STATUS after link soft reset");
+    env.apb[0].expect_value(GFL_REG_LINK_STATUS, GFL_LINK_DOWN, 32'h3, "LINK_STATUS during link soft reset");
+    expect_irq(0, 1'b1, "the link going down");
+    env.write(0, GFL_REG_IRQ_ENABLE, 0);
+    expect_irq(0, 1'b0, "disabling every interrupt");
+    env.write(0, GFL_REG_LINK_CTRL, 0, GFL_APB_ACT_SOFT_RESET, 0);
+    wait_back_up();
+    env.apb[0].expect_value(GFL_REG_IRQ_STATUS, 1 << GFL_IRQ_LINK_UP, 1 << GFL_IRQ_LINK_UP, "IRQ_STATUS after the link came back");
+
+    // COUNTER CLEAR UNDER INCREMENTS
+    // While B is held in link soft reset it drops every flit A sends as not
+    // UP, so CNT_NOT_UP_DROP moves almost every cycle. A read right after the
+    // clearing write returns at most the increment of the clearing cycle.
+    env.write(1, GFL_REG_LINK_CTRL, 1, GFL_APB_ACT_SOFT_RESET, 1);
+    env.clocks(200);
+    for (int i = 0; i < 16; i++) begin
+      gfl_apb_req clear_req = env.apb[1].post(1'b1, GFL_REG_CNT_NOT_UP_DROP, rng.next32());
+      gfl_apb_req read_req = env.apb[1].post(1'b0, GFL_REG_CNT_NOT_UP_DROP, 0);
+      env.apb[1].wait_done(read_req);
+      if (read_req.rdata > 2) env.error($sformatf("CNT_NOT_UP_DROP read %0d in the cycle after a clear", read_req.rdata));
+      env.clocks(rng.range(1, 9));
+    end
+    env.read(1, GFL_REG_CNT_NOT_UP_DROP, value);
+    if (value == 0) env.error("CNT_NOT_UP_DROP did not count during the link soft reset");
+    env.write(1, GFL_REG_LINK_CTRL, 0, GFL_APB_ACT_SOFT_RESET, 0);
+
+    // ACCESS ACROSS RST_N
+    // A read left waiting in its access phase when rst_n is asserted
+    // completes only after the register file has left reset. Its data is
+    // not specified, since the transfer started before the release.
+    begin
+      gfl_apb_req pending = env.apb[0].post(1'b0, GFL_REG_WINDOW, 0);
+      env.assert_reset(0, 12);
+      env.apb[0].wait_done(pending);
+      if (pending.done_cycle < env.reset_release[0] + 2) begin
+        env.error($sformatf("APB read completed at %0d, rst_n released at %0d", pending.done_cycle, env.reset_release[0]));
+      end
+    end
+  endtask
+endclass

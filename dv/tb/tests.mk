@@ -1,0 +1,53 @@
+# TOP-LEVEL TESTBENCH
+# One Verilator build of two gfl_top instances back to back; the test is
+# chosen at run time with +test.
+TOP_BUILD := $(BUILD)/tb
+TOP_TB := $(TOP_BUILD)/Vtb_top
+TOP_REF_SOURCES := dv/tb/ref/gfl_ref_pkg.sv dv/tb/ref/gfl_ref_dpi.c
+TOP_CHECKERS := $(sort $(wildcard dv/checkers/*.sv))
+TOP_TB_SOURCES := dv/tb/gfl_tb_if.sv dv/tb/gfl_tb_pkg.sv dv/tb/tb_top.sv
+TOP_RTL := $(filter-out +%,$(shell cat rtl/gfl_top.f))
+
+TOP_TESTS := \
+	top_traffic_pam4x8 \
+	top_slot_positions \
+	top_no_nak_under_load \
+	top_ctrl_ahead_of_data \
+	top_random_errors \
+	top_seq_wrap_replay \
+	top_uncorr_oldest \
+	top_nak_lost \
+	top_marker_boundary \
+	top_rst_n_traffic \
+	top_link_soft_reset \
+	top_lane_soft_reset \
+	top_rst_equal_epoch \
+	top_init_lost \
+	top_soft_reset_wrap \
+	top_rx_hold_reinit \
+	top_holdoff_alias \
+	top_lane_removal \
+	top_one_lane_relock \
+	top_backpressure_long \
+	top_latency \
+	top_goodput \
+	top_goodput_mix \
+	top_apb_regs
+
+TESTS += $(TOP_TESTS)
+
+# Every test runs on seed 1 unless TOP_SEED is given
+TOP_SEED ?= 1
+TOP_VFLAGS ?=
+
+$(TOP_TB): $(TOP_REF_SOURCES) $(TOP_TB_SOURCES) $(wildcard dv/tb/*.svh) $(TOP_CHECKERS) $(TOP_RTL) \
+	  $(wildcard rtl/include/*.vh) rtl/gfl_top.f
+	$(VERILATOR) $(VFLAGS) --build-jobs $(JOBS) -Mdir $(TOP_BUILD) --top-module tb_top +incdir+dv/tb $(TOP_VFLAGS) \
+	  -f rtl/gfl_top.f $(TOP_REF_SOURCES) $(TOP_CHECKERS) $(TOP_TB_SOURCES) -LDFLAGS -lz
+
+$(TOP_TESTS): $(TOP_TB)
+	@scripts/run_one.sh $@ $(TOP_TB) $(VRUN) +test=$@ +seed=$(TOP_SEED)
+
+.PHONY: test-top
+test-top:
+	@$(MAKE) --no-print-directory test TESTS="$(TOP_TESTS)"
