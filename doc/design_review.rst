@@ -31,7 +31,7 @@ models outside CI.
      - Fixed. The lane field follows flit 4 at the start of beat 32, and flit
        k starts at message bit 1024k.
      - top_slot_positions
-     - in the suite
+     - passes in make test
    * - 2
      - STATUS is queued on lane 0 with DATA 41 behind it and is stamped with
        mark 41 when its slot is formed. The far RX passes 41 before it
@@ -41,7 +41,7 @@ models outside CI.
      - Fixed. A control flit takes its mark when it is queued on its lane. A
        NULL takes it when formed, which happens only with the queue empty.
      - top_no_nak_under_load, top_ctrl_ahead_of_data
-     - in the suite
+     - passes in make test
    * - 3
      - B resets and sends INIT, A flushes and answers, and B goes UP on that
        one answer and stops sending INIT. A never sees its epoch echoed and
@@ -54,7 +54,7 @@ models outside CI.
        peer.
      - top_rst_n_traffic, top_link_soft_reset, top_rst_equal_epoch,
        top_init_lost, make model
-     - in the suite, model outside CI
+     - passes in make test, make model passes outside CI
    * - 4
      - After A resets, B takes a new epoch, but old DATA 700 still in a lane
        queue is stamped with it. B comes up with E = 0, the old 700 is
@@ -65,7 +65,7 @@ models outside CI.
        Re-initialization flushes the lane queues, the dispatch and replay
        pipelines, G, the NAK state, the marks and the highest peer ack.
      - top_rst_n_traffic, top_link_soft_reset
-     - in the suite
+     - passes in make test
    * - 5
      - With a fixed-latency decoder an NRZ flit takes about 186 cycles (22
        slot wait, 74 on the lane, 72 solver and Chien), over the 150-cycle
@@ -75,7 +75,7 @@ models outside CI.
        Chien passes and leaves in arrival order. The budget is now 72 cycles
        at PAM4 and 124 at NRZ.
      - top_latency, rs_dec_order
-     - in the suite
+     - passes in make test
    * - 6
      - Read as lane delay, a 1 us round trip gives a 1.8 us loop and 3.7 us to
        recover a loss, and no 1024-flit window with acks after delivery then
@@ -87,7 +87,7 @@ models outside CI.
        at 1 us and 2 us of lane round trip is reported beside it with the
        window bound.
      - top_goodput
-     - in the suite
+     - passes in make test
    * - 7
      - S is replayed and acked, then S+1024 is lost in the same holdoff
        period, and its NAK is ignored because S's holdoff bit is still set.
@@ -96,7 +96,7 @@ models outside CI.
      - Fixed. An ack clears the holdoff bits of the numbers it retires, and E
        passing a number clears its RX NAK timer bits.
      - top_holdoff_alias
-     - in the suite
+     - passes in make test
    * - 8
      - A disabled framer's zero stream decodes as valid codewords, so the far
        lane stays locked until markers fail (about 105 us at the 1024
@@ -105,7 +105,7 @@ models outside CI.
      - Fixed. A correctable codeword whose count differs from the expected
        count drops lock at once.
      - top_lane_removal, align_dec_feedback, align_enc_loop
-     - in the suite
+     - passes in make test
    * - 9
      - On a one-lane link between relock and the first mark, every active
        lane is trivially past every number, so flits still in the decoder are
@@ -113,7 +113,7 @@ models outside CI.
      - minor
      - Fixed. The loss rule needs at least one active lane.
      - top_one_lane_relock
-     - in the suite
+     - passes in make test
    * - 10
      - The budget used the average slot wait. The worst gap is slot 4 to the
        next slot 0 across a marker (11 cycles PAM4, 22 NRZ), and at zero skew
@@ -122,7 +122,7 @@ models outside CI.
      - Fixed. The budget uses the worst gap, and the merge takes the lowest
        slot first across lanes.
      - top_latency
-     - in the suite
+     - passes in make test
    * - 11
      - A full hunt over 160 offsets takes 160 marker periods, about 6 M cycles
        at 1024 codewords, too long for every simulation.
@@ -130,7 +130,7 @@ models outside CI.
      - Fixed in the tests. They program 16 codewords per marker at both ends,
        and one aligner test locks at 1024 from an offset near zero.
      - align_offsets_low, align_offsets_high, align_ivl1024
-     - in the suite
+     - passes in make test
    * - 12
      - After a link soft reset, old-session DATA still on the lanes reaches a
        side in INIT and is written into its resequencer, where the new
@@ -139,7 +139,7 @@ models outside CI.
      - Fixed. Until UP a side drops every flit except INIT and STATUS, with
        no effect on the resequencer, marks, acks or NAK state.
      - top_link_soft_reset, make model
-     - in the suite, model outside CI
+     - passes in make test, make model passes outside CI
    * - 13
      - A peer in INIT sends a NULL, which the UP side took as confirmation
        that the peer was up, so it stopped answering INITs and the peer never
@@ -148,7 +148,7 @@ models outside CI.
      - Fixed. INIT carries a sender-is-UP bit, and an UP side answers every
        good INIT from a sender in INIT and none from an UP sender.
      - top_init_lost, make model
-     - in the suite, model outside CI
+     - passes in make test, make model passes outside CI
    * - 14
      - Four link soft resets in quick succession bring the epoch back to the
        value the peer last echoed, and a stale echo brings a side UP against
@@ -157,7 +157,7 @@ models outside CI.
      - Fixed. Echo-valid is cleared at every re-initialization and set only
        by an INIT received since.
      - top_soft_reset_wrap
-     - in the suite
+     - passes in make test
    * - 15
      - A flush dropped m_axis_tvalid while the RX client held tready low,
        which breaks AXI4-Stream.
@@ -166,7 +166,7 @@ models outside CI.
        re-initialization until the client takes it, and it does not count in
        the new session's delivered ack.
      - top_rx_hold_reinit
-     - in the suite
+     - passes in make test
    * - 16
      - The latency budget counted no readout of a clean codeword from the
        decoder. At one beat per cycle a flit waiting for its codeword's last
@@ -176,7 +176,7 @@ models outside CI.
        first beat out, and the extractor releases each flit as soon as its
        own beats are out.
      - top_latency, rs_dec_order
-     - in the suite
+     - passes in make test
    * - 17
      - A is reset by rst_n while B's INIT echoing A's old epoch 0 is on a
        lane. A takes it after the reset, goes UP and sends DATA 0, which B,
@@ -211,7 +211,7 @@ models outside CI.
      - Fixed. An ack up to half the sequence space behind O-1 is older and
        ignored.
      - top_traffic_pam4x8 (CNT_ACK_ERR zero with acks reordered by skew)
-     - in the suite
+     - passes in make test
    * - 21
      - DATA 0 is replayed after an ack timeout, the ack for 0 and 1 and DATA
        2 overtake it, and it arrives with E = 3, where it reads as a window
@@ -239,7 +239,7 @@ models outside CI.
        taken as O once an ack has passed it, so no read leaves [O, N).
      - top_random_errors, top_seq_wrap_replay (gfl_replay_checker: every
        replay read in [O, N))
-     - in the suite
+     - passes in make test
    * - 24
      - With the covered check off, a request for 1 is queued, an ack retires
        1 and 2 while the read register is full, and the request then reads
@@ -249,4 +249,4 @@ models outside CI.
        before the RAM read.
      - top_random_errors, top_seq_wrap_replay (gfl_replay_checker: every
        replay read in [O, N))
-     - in the suite
+     - passes in make test

@@ -64,6 +64,28 @@ zlib, rumur (for `make model`) and the OpenROAD flow (for `make synth`).
 
 ## Measured results
 
-Filled from the make targets named in each row.
+Figures from one run of `make test` (seed 1 of each test, Verilator 5.052).
+
+| figure | target | measured | make target |
+| --- | --- | --- | --- |
+| latency TX client to RX client, 8 PAM4 lanes, zero skew, no errors, worst slot | 150 cycles | 74 cycles | make test (top_latency) |
+| the same at NRZ | 150 cycles | 137 cycles | make test (top_latency) |
+| the same with every codeword corrected by the decoder, PAM4 | reported only | 173 cycles | make test (top_latency) |
+| burst of 40 flits at zero skew, PAM4, worst flit | reported only | 85 cycles | make test (top_latency) |
+| goodput at 8 PAM4 lanes, 1 uncorrectable codeword in 200 per lane, 1 us complete loop, against error-free | 98% | 67% (A to B), 69% (B to A) | make test (top_goodput) |
+| the same at 1 us and 2 us of lane round trip | reported only | 63% and 78% | make test (top_goodput) |
+| goodput against summed lane capacity, 1, 2, 4 and 8 lanes, PAM4, NRZ and mixed | within 2% | 99.3% to 100.2% | make test (top_goodput_mix) |
+| decoder, last beat in to first beat out, clean codeword | none | 3 cycles | make test (rs_dec_order) |
+| decoder, the same for a codeword that needs correction | none | 74 cycles | make test (rs_dec_order) |
+| tests | all pass | 46 passed, 0 failed | make test |
+| mutants of the FEC units, run in CI | all killed or waived | 9 killed, 1 waived (M13) | make mutants |
+| protocol models | no error | link: 1.77 M states to depth 20, replay pipeline: 53,727 states, full | make model |
 
 ## Known issues
+
+- Goodput under errors misses the 98% target (67% measured by top_goodput). Go-back replay resends the whole outstanding window after every loss. Selective replay, which the target needs, is a feature of the second release and is not built.
+- Five counterexamples of the protocol models have no directed top-level test yet (top_rst_n_during_init, top_init_guard_round_trip, top_reinit_during_init, top_dup_small_window, top_mark_wrap_idle_lane in doc/design_review.rst). The rules that fix them are in the RTL, and the models check them.
+- The link model is searched to a depth of 20 rules, not exhaustively, and checks no liveness; doc/protocol_model.rst lists what it leaves out.
+- The protocol model's precaution of sending INIT instead of NULL in empty slots while in INIT is not built; the bounded model found no failure without it.
+- Mutant M13 (aligner) survives its test and is waived as equivalent by reasoning, not by an eqy proof. The mutants of the units tested at the top level (sprayer, replay buffer, extractor, resequencer, registers, link control) run outside CI because each needs a full rebuild of the top-level testbench.
+- Coverage and formal targets are not set up yet.
