@@ -42,6 +42,7 @@ TOP_VFLAGS ?=
 
 $(TOP_TB): $(TOP_REF_SOURCES) $(TOP_TB_SOURCES) $(wildcard dv/tb/*.svh) $(TOP_CHECKERS) $(TOP_RTL) \
 	  $(wildcard rtl/include/*.vh) rtl/gfl_top.f
+	@mkdir -p $(TOP_BUILD)
 	$(VERILATOR) $(VFLAGS) --build-jobs $(JOBS) -Mdir $(TOP_BUILD) --top-module tb_top +incdir+dv/tb $(TOP_VFLAGS) \
 	  -f rtl/gfl_top.f $(TOP_REF_SOURCES) $(TOP_CHECKERS) $(TOP_TB_SOURCES) -LDFLAGS -lz
 
