@@ -36,6 +36,9 @@ TOP_TESTS := \
 
 TESTS += $(TOP_TESTS)
 
+# Each compiler job of this build takes about 2.5 GB, so at most four run at once
+TOP_BUILD_JOBS ?= $(shell n=$(JOBS); [ $$n -gt 4 ] && n=4; echo $$n)
+
 # Every test runs on seed 1 unless TOP_SEED is given
 TOP_SEED ?= 1
 TOP_VFLAGS ?=
@@ -43,7 +46,7 @@ TOP_VFLAGS ?=
 $(TOP_TB): $(TOP_REF_SOURCES) $(TOP_TB_SOURCES) $(wildcard dv/tb/*.svh) $(TOP_CHECKERS) $(TOP_RTL) \
 	  $(wildcard rtl/include/*.vh) rtl/gfl_top.f
 	@mkdir -p $(TOP_BUILD)
-	$(VERILATOR) $(VFLAGS) --build-jobs $(JOBS) -Mdir $(TOP_BUILD) --top-module tb_top +incdir+dv/tb $(TOP_VFLAGS) \
+	$(VERILATOR) $(VFLAGS) --build-jobs $(TOP_BUILD_JOBS) -Mdir $(TOP_BUILD) --top-module tb_top +incdir+dv/tb $(TOP_VFLAGS) \
 	  -f rtl/gfl_top.f $(TOP_REF_SOURCES) $(TOP_CHECKERS) $(TOP_TB_SOURCES) -LDFLAGS -lz
 
 $(TOP_TESTS): $(TOP_TB)
