@@ -87,5 +87,6 @@ Figures from one run of `make test` (seed 1 of each test, Verilator 5.052).
 - Five counterexamples of the protocol models have no directed top-level test yet (top_rst_n_during_init, top_init_guard_round_trip, top_reinit_during_init, top_dup_small_window, top_mark_wrap_idle_lane in doc/design_review.rst). The rules that fix them are in the RTL, and the models check them.
 - The link model is searched to a depth of 20 rules, not exhaustively, and checks no liveness; doc/protocol_model.rst lists what it leaves out.
 - The protocol model's precaution of sending INIT instead of NULL in empty slots while in INIT is not built; the bounded model found no failure without it.
-- Mutant M13 (aligner) survives its test and is waived as equivalent by reasoning, not by an eqy proof. The mutants of the units tested at the top level (sprayer, replay buffer, extractor, resequencer, registers, link control) run outside CI because each needs a full rebuild of the top-level testbench.
+- Mutant M13 (aligner) survives its test and is waived as equivalent by reasoning, not by an eqy proof.
+- The 20 mutants of the units tested at the top level (sprayer, replay buffer, extractor, resequencer, registers, link control) have not been run. Each needs its own build of the top-level testbench, about 2.5 GB per compiler job, and a first attempt to run them side by side ran out of memory. They are not in CI, so those units' mutant shares are unmet. Mutant M23 left the table because its line was rewritten.
 - Coverage and formal targets are not set up yet.
