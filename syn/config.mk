@@ -1,0 +1,54 @@
+# OpenROAD flow design config, one unit or gfl_top per run (SYN_UNIT)
+
+SYN_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+SYN_UNIT ?= gfl_top
+SYN_NUM_LANES ?= 8
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(SYN_UNIT)
+export DESIGN_NICKNAME = gfl
+export FLOW_VARIANT ?= $(SYN_UNIT)
+
+# SOURCES
+# Every RTL file is read, so units land without a file list change. The two
+# RAM wrappers are replaced by their macro versions under syn/.
+SYN_RAM_BEHAVIOURAL := $(SYN_ROOT)/rtl/gfl_ram_1rw.v $(SYN_ROOT)/rtl/gfl_ram_1r1w.v
+export VERILOG_FILES = $(filter-out $(SYN_RAM_BEHAVIOURAL),$(sort $(wildcard $(SYN_ROOT)/rtl/gfl_*.v))) \
+	$(SYN_ROOT)/syn/gfl_ram_1rw_macro.v \
+	$(SYN_ROOT)/syn/gfl_ram_1r1w_macro.v
+export VERILOG_INCLUDE_DIRS = $(SYN_ROOT)/rtl/include
+export SDC_FILE = $(SYN_ROOT)/syn/constraint.sdc
+
+SYN_LANE_UNITS := gfl_top gfl_regs gfl_spray gfl_rx_extract
+ifneq ($(filter $(SYN_UNIT),$(SYN_LANE_UNITS)),)
+  export VERILOG_TOP_PARAMS = NUM_LANES $(SYN_NUM_LANES)
+endif
+
+# SYNTHESIS
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE =
+
+# Two shallow arrays are flops by design and no macro has their shape: the
+# sprayer's ingress buffer (8 flits, two writes and four reads a cycle) and the
+# extractor's lane queues (8 flits each). Arrays up to 8192 bits are let through
+# as flops. The RAMs proper sit behind the macro wrappers, so a wrapper that
+# fails to map is still refused.
+export SYNTH_MEMORY_MAX_BITS = 8192
+
+# MACROS
+SYN_MACROS := fakeram7_256x256 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach m,$(SYN_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(SYN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.55

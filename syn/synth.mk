@@ -1,0 +1,96 @@
+# SYNTHESIS AND TIMING
+# Each unit is synthesized on its own top from syn/config.mk and
+# syn/constraint.sdc. The whole gfl_top is a separate, longer run (synth-top).
+# FLOW_HOME is the flow directory of an OpenROAD-flow-scripts install
+SYN_BUILD = $(abspath $(BUILD))/syn
+# The longest runs come first, so that they start first
+SYN_UNITS ?= gfl_rx_extract gfl_spray gfl_rs_dec gfl_replay gfl_fec_enc gfl_reseq \
+	gfl_regs gfl_align gfl_link_ctrl
+SYN_ALL_UNITS := $(sort $(SYN_UNITS) gfl_top)
+SYN_JOBS ?= 2
+SYN_CORES ?= 2
+SYN_LANES ?= 8
+SYN_TOP_LANES ?= 1
+
+# Yosys's abc hangs when TERM is unset or dumb and TMPDIR is long
+SYN_ORFS = env TMPDIR=/tmp TERM=xterm $(MAKE) -j1 --no-print-directory -C $(FLOW_HOME) \
+	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_BUILD)/orfs \
+	NUM_CORES=$(SYN_CORES) SYN_NUM_LANES=$(SYN_LANES)
+
+.PHONY: synth synth-top synth-check gls gls-rtl gls-rams $(addprefix synth-,$(SYN_ALL_UNITS))
+
+synth-check:
+	@test -f "$(FLOW_HOME)/platforms/asap7/config.mk" || \
+	  { echo "synth: FAILED, FLOW_HOME does not point at the OpenROAD flow"; exit 1; }
+
+synth: synth-check
+	@mkdir -p $(SYN_BUILD)
+	-@$(MAKE) --no-print-directory -k -j$(SYN_JOBS) $(addprefix synth-,$(SYN_UNITS))
+	@$(PYTHON) syn/report.py --dir $(SYN_BUILD) --lanes $(SYN_LANES) $(SYN_UNITS)
+
+# gfl_top runs with one lane unless told otherwise, because the full block is
+# about two million cells
+synth-top: synth-check
+	@$(MAKE) --no-print-directory synth-gfl_top SYN_LANES=$(SYN_TOP_LANES)
+	@$(PYTHON) syn/report.py --dir $(SYN_BUILD) --lanes $(SYN_TOP_LANES) --out report_top.txt gfl_top
+
+# One unit: the flow's synthesis step, then OpenSTA on its netlist
+$(addprefix synth-,$(SYN_ALL_UNITS)): synth-%: synth-check
+	@mkdir -p $(SYN_BUILD)/$*
+	@rm -f $(SYN_BUILD)/$*/summary.txt $(SYN_BUILD)/$*/timing.rpt
+	@echo "synth: $* started"
+	@$(SYN_ORFS) SYN_UNIT=$* clean_synth >$(SYN_BUILD)/$*/synth.log 2>&1
+	@start=$$(date +%s); \
+	if ! $(SYN_ORFS) SYN_UNIT=$* synth >>$(SYN_BUILD)/$*/synth.log 2>&1; then \
+	  echo "synth: $* FAILED in synthesis, see $(SYN_BUILD)/$*/synth.log"; \
+	  grep -E "ERROR|Error|error:" $(SYN_BUILD)/$*/synth.log | head -n 20; \
+	  exit 1; \
+	fi; \
+	if ! $(SYN_ORFS) SYN_UNIT=$* SYN_REPORT_DIR=$(SYN_BUILD)/$* RUN_LOG_NAME_STEM=sta \
+	    RUN_SCRIPT=$(abspath syn/sta.tcl) run >$(SYN_BUILD)/$*/sta.log 2>&1; then \
+	  echo "synth: $* FAILED in timing, see $(SYN_BUILD)/$*/sta.log"; \
+	  grep -E "Error|ERROR" $(SYN_BUILD)/$*/sta.log | head -n 20; \
+	  exit 1; \
+	fi; \
+	echo "synth: $* done ($$(($$(date +%s) - start)) s)"
+
+# GATE-LEVEL CHECK
+# The gfl_regs netlist runs the register testbench in Icarus from unknown
+# values, with the ASAP7 cell models and our macro models. Results are kept
+# apart from build/results, which make test clears.
+GLS_UNIT := gfl_regs
+GLS_BUILD = $(SYN_BUILD)/gls
+GLS_NETLIST = $(SYN_BUILD)/orfs/results/asap7/gfl/$(GLS_UNIT)/1_2_yosys.v
+GLS_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GLS_TB := syn/gls/tb_gls_regs.v
+GLS_IVERILOG = iverilog -g2012 -Irtl/include -s tb_gls_regs
+
+gls-rtl:
+	@mkdir -p $(GLS_BUILD)
+	@rm -f $(GLS_BUILD)/results/gls_rtl
+	@$(GLS_IVERILOG) -o $(GLS_BUILD)/rtl.vvp $(GLS_TB) rtl/$(GLS_UNIT).v
+	@BUILD=$(GLS_BUILD) scripts/run_one.sh gls_rtl vvp -n $(GLS_BUILD)/rtl.vvp +seed=1
+
+# The macro wrappers and models must behave as the behavioural wrappers do
+gls-rams:
+	@mkdir -p $(GLS_BUILD)
+	@rm -f $(GLS_BUILD)/results/gls_rams_rtl $(GLS_BUILD)/results/gls_rams_macro
+	@iverilog -g2012 -s tb_gls_rams -o $(GLS_BUILD)/rams_rtl.vvp syn/gls/tb_gls_rams.v \
+	  rtl/gfl_ram_1rw.v rtl/gfl_ram_1r1w.v
+	@iverilog -g2012 -s tb_gls_rams -o $(GLS_BUILD)/rams_macro.vvp syn/gls/tb_gls_rams.v \
+	  syn/gfl_ram_1rw_macro.v syn/gfl_ram_1r1w_macro.v syn/models/fakeram7_256x256.v \
+	  syn/models/fakeregfile_128x64.v
+	@BUILD=$(GLS_BUILD) scripts/run_one.sh gls_rams_rtl vvp -n $(GLS_BUILD)/rams_rtl.vvp +seed=1
+	@BUILD=$(GLS_BUILD) scripts/run_one.sh gls_rams_macro vvp -n $(GLS_BUILD)/rams_macro.vvp +seed=1
+
+gls: gls-rtl gls-rams synth-$(GLS_UNIT)
+	@mkdir -p $(GLS_BUILD)
+	@rm -f $(GLS_BUILD)/results/gls_netlist
+	@$(GLS_IVERILOG) -o $(GLS_BUILD)/netlist.vvp $(GLS_TB) $(GLS_NETLIST) \
+	  $(GLS_CELLS) syn/models/fakeram7_256x256.v syn/models/fakeregfile_128x64.v \
+	  >$(GLS_BUILD)/compile.log 2>&1 || { cat $(GLS_BUILD)/compile.log; exit 1; }
+	@BUILD=$(GLS_BUILD) scripts/run_one.sh gls_netlist vvp -n $(GLS_BUILD)/netlist.vvp +seed=1
+	@for name in gls_rtl gls_rams_rtl gls_rams_macro gls_netlist; do \
+	  grep -qx PASS $(GLS_BUILD)/results/$$name || { echo "gls: $$name FAILED"; exit 1; }; \
+	done
