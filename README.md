@@ -81,6 +81,32 @@ Figures from one run of `make test` (seed 1 of each test, Verilator 5.052).
 | mutants of the FEC units, run in CI | all killed or waived | 9 killed, 1 waived (M13) | make mutants |
 | protocol models | no error | link: 1.77 M states to depth 20, replay pipeline: 53,727 states, full | make model |
 
+## Synthesis
+
+`make synth` runs the OpenROAD flow's synthesis step (Yosys with slang) and
+OpenSTA on ASAP7 at 2778 ps (360 MHz), the slow corner, before placement, unit
+by unit from one config and SDC (syn/config.mk, syn/constraint.sdc). The whole
+gfl_top at eight lanes is about 1.9 M cells and was not run as one design.
+`make synth-top` runs it with one lane.
+
+| unit | cells | flops | area um2 | worst slack ps | macros |
+| --- | --- | --- | --- | --- | --- |
+| gfl_rx_extract | 497,117 | 84,361 | 69,708 | 853.9 | none |
+| gfl_spray | 241,762 | 35,336 | 33,404 | 621.6 | none |
+| gfl_replay | 109,698 | 8,908 | 57,250 | 937.2 | 16 fakeram7_256x256 |
+| gfl_rs_dec | 81,533 | 3,997 | 11,892 | 1489.8 | 3 fakeregfile_128x64 |
+| gfl_reseq | 77,442 | 6,868 | 53,682 | 1209.8 | 16 fakeram7_256x256 |
+| gfl_fec_enc | 31,130 | 2,897 | 4,390 | 1700.4 | none |
+| gfl_regs | 10,314 | 1,830 | 1,548 | 1411.4 | none |
+| gfl_align | 9,869 | 620 | 1,161 | 1232.8 | none |
+| gfl_link_ctrl | 839 | 128 | 124 | 1600.4 | none |
+| gfl_top, one lane | 534,439 | 54,888 | 159,051 | 1088.2 | 32 fakeram7_256x256, 3 fakeregfile_128x64 |
+
+Every unit meets the clock. `make gls` runs the gfl_regs netlist in Icarus from
+unknown values with the ASAP7 cell models and checks that every control output
+is known after reset. Placement, routing, hold and the fast corner have not
+been run.
+
 ## Known issues
 
 - Goodput under errors misses the 98% target (67% measured by top_goodput). Go-back replay resends the whole outstanding window after every loss. Selective replay, which the target needs, is a feature of the second release and is not built.
@@ -90,3 +116,5 @@ Figures from one run of `make test` (seed 1 of each test, Verilator 5.052).
 - Mutant M13 (aligner) survives its test and is waived as equivalent by reasoning, not by an eqy proof.
 - The 20 mutants of the units tested at the top level (sprayer, replay buffer, extractor, resequencer, registers, link control) have not been run. Each needs its own build of the top-level testbench, about 2.5 GB per compiler job, and a first attempt to run them side by side ran out of memory. They are not in CI, so those units' mutant shares are unmet. Mutant M23 left the table because its line was rewritten.
 - Coverage and formal targets are not set up yet.
+- Four unit outputs are not driven straight from a register, against the rule in doc/architecture.rst: lc_flush (from the soft reset bit), m_axis_tvalid (withdrawn when a flush starts), dec_valid (gated by the lane soft reset) and sp_rb_rp_ready[1]. All meet timing with over 600 ps to spare.
+- The extractor's lane queues hold 74,000 flops (8 flits of 1024 bits per lane), most of the block's flop area; a RAM would be smaller.
