@@ -590,9 +590,9 @@ Control and configuration
    * - 0x000
      - ID
      - RO
-     - 0x47460100
+     - 0x47460200
      -
-     - identification, release 1.0
+     - identification, release 2.0
    * - 0x004
      - LINK_CTRL
      - RW
@@ -818,8 +818,8 @@ otherwise.
      - CNT_REPLAY_FLITS
      - replayed DATA flits placed on lanes
    * - 0x10C
-     - CNT_GOBACK
-     - go-back replays started
+     - CNT_NAK_DROP
+     - received NAK flits whose record was dropped at a full NAK queue
    * - 0x110
      - CNT_NAK_TX
      - NAK flits queued for sending
@@ -857,7 +857,8 @@ otherwise.
      - flits other than INIT and STATUS dropped because the link was not UP,
        NULL and codes 5 to 7 included
 
-Lane l has four counters at 0x200 + 16l.
+Lane l has four receive counters at 0x200 + 16l and one transmit counter,
+LANE_TX_DATA, at 0x300 + 4l.
 
 .. list-table::
    :header-rows: 1
@@ -878,6 +879,10 @@ Lane l has four counters at 0x200 + 16l.
    * - +0xC
      - LANE_CNT_CODEWORDS
      - codewords decoded, uncorrectable ones included
+   * - 0x300 + 4l
+     - LANE_TX_DATA
+     - DATA flits, first transmissions and replays, placed in TX lane l's
+       queue
 
 Link protocol
 -------------
@@ -1015,10 +1020,15 @@ The TX judges each peer ack A by d = (A - (O-1)) mod 4096.
      - ignored
    * - N - O + 1 to 2048
      - past N-1
-     - protocol error, counted in CNT_ACK_ERR, IRQ bit 3, otherwise ignored
+     - ignored, and when carried by DATA or NAK a protocol error, counted in
+       CNT_ACK_ERR, IRQ bit 3
 
 Acks arrive on different lanes and overtake each other, which is why an ack up
 to half the sequence space behind O-1 counts as older and not as an error.
+Only DATA and NAK can carry an error, because a side sends them only while UP.
+NULL and STATUS also leave a side that is in INIT, and after rst_n with an
+unchanged epoch the peer takes them as current while their ack is still
+4095, so an ordinary bring-up would otherwise count errors.
 
 Resequencer window
 ~~~~~~~~~~~~~~~~~~

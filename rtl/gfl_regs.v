@@ -46,13 +46,14 @@ module gfl_regs #(
     ev_lane_uncorr,
     ev_lane_corr_count,
     ev_lane_lock_loss,
+    ev_lane_tx_data,
     ev_link_up,
     ev_link_down,
     ev_reinit,
     ev_tx_flits,
     ev_replay_flits,
     ev_nak_tx,
-    ev_goback,
+    ev_nak_drop,
     ev_ack_timeout,
     ev_ack_err,
     ev_nak_rx,
@@ -115,13 +116,14 @@ module gfl_regs #(
   input wire [NUM_LANES-1:0] ev_lane_uncorr;
   input wire [NUM_LANES*5-1:0] ev_lane_corr_count;
   input wire [NUM_LANES-1:0] ev_lane_lock_loss;
+  input wire [NUM_LANES-1:0] ev_lane_tx_data;
   input wire ev_link_up;
   input wire ev_link_down;
   input wire ev_reinit;
   input wire [2-1:0] ev_tx_flits;
   input wire [2-1:0] ev_replay_flits;
   input wire ev_nak_tx;
-  input wire ev_goback;
+  input wire ev_nak_drop;
   input wire ev_ack_timeout;
   input wire ev_ack_err;
   input wire ev_nak_rx;
@@ -148,6 +150,7 @@ module gfl_regs #(
   localparam [31:0] WINDOW_LIMIT = GFL_WINDOW_MAX;
   localparam [GFL_WINDOW_W-1:0] WINDOW_MAX = WINDOW_LIMIT[GFL_WINDOW_W-1:0];
   localparam integer LANE_CNT_BASE = {20'd0, GFL_REG_LANE_CNT_BASE};
+  localparam integer DATA_CNT_BASE = {20'd0, GFL_REG_LANE_TX_DATA_BASE};
   localparam integer LANE_CORRECTED = {20'd0, GFL_REG_LANE_CNT_CORRECTED} >> 2;
   localparam integer LANE_UNCORR = {20'd0, GFL_REG_LANE_CNT_UNCORR} >> 2;
   localparam integer LANE_LOCK_LOSS = {20'd0, GFL_REG_LANE_CNT_LOCK_LOSS} >> 2;
@@ -166,7 +169,7 @@ module gfl_regs #(
     GFL_REG_CNT_ACK_TIMEOUT,
     GFL_REG_CNT_NAK_RX,
     GFL_REG_CNT_NAK_TX,
-    GFL_REG_CNT_GOBACK,
+    GFL_REG_CNT_NAK_DROP,
     GFL_REG_CNT_REPLAY_FLITS,
     GFL_REG_CNT_RX_FLITS,
     GFL_REG_CNT_TX_FLITS
@@ -228,13 +231,15 @@ module gfl_regs #(
   wire    [           LANE_CNT_NUM-1:0] lane_hit;
   wire    [     LINK_CNT_NUM*CNT_W-1:0] link_read;
   wire    [     LANE_CNT_NUM*CNT_W-1:0] lane_read;
+  wire    [              NUM_LANES-1:0] data_hit;
+  wire    [        NUM_LANES*CNT_W-1:0] data_read;
 
   // READ DECODE
   reg     [                 DATA_W-1:0] read_value;
   reg                                   reg_hit;
   reg                                   reg_read_only;
   reg     [                 DATA_W-1:0] count_value;
-  wire                                  addr_mapped = reg_hit || (|link_hit) || (|lane_hit);
+  wire                                  addr_mapped = reg_hit || (|link_hit) || (|lane_hit) || (|data_hit);
   wire                                  access_error = !addr_mapped || (pwrite && reg_read_only);
 
   integer                               index;
@@ -306,6 +311,9 @@ module gfl_regs #(
     end
     for (index = 0; index < LANE_CNT_NUM; index = index + 1) begin
       count_value = count_value | lane_read[index*CNT_W+:CNT_W];
+    end
+    for (index = 0; index < NUM_LANES; index = index + 1) begin
+      count_value = count_value | data_read[index*CNT_W+:CNT_W];
     end
   end
 
@@ -448,7 +456,7 @@ module gfl_regs #(
     {(LINK_INC_W - 1) {1'b0}},
     ev_nak_tx,
     {(LINK_INC_W - 1) {1'b0}},
-    ev_goback,
+    ev_nak_drop,
     {(LINK_INC_W - 2) {1'b0}},
     ev_replay_flits,
     {(LINK_INC_W - 2) {1'b0}},
@@ -523,6 +531,26 @@ module gfl_regs #(
 
       assign lane_hit[counter] = hit;
       assign lane_read[counter*CNT_W+:CNT_W] = hit ? count_q : {CNT_W{1'b0}};
+    end
+
+    for (counter = 0; counter < NUM_LANES; counter = counter + 1) begin : g_data_cnt
+      localparam [31:0] ADDR_FULL = DATA_CNT_BASE + counter * GFL_REG_LANE_TX_DATA_STRIDE;
+      localparam [ADDR_W-1:0] ADDR = ADDR_FULL[ADDR_W-1:0];
+
+      wire hit = (addr_word == ADDR);
+      wire clear = apb_write && hit;
+      reg [CNT_W-1:0] count_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          count_q <= {CNT_W{1'b0}};
+        end else if (clear || ev_lane_tx_data[counter]) begin
+          count_q <= (clear ? {CNT_W{1'b0}} : count_q) + {{(CNT_W - 1) {1'b0}}, ev_lane_tx_data[counter]};
+        end
+      end
+
+      assign data_hit[counter] = hit;
+      assign data_read[counter*CNT_W+:CNT_W] = hit ? count_q : {CNT_W{1'b0}};
     end
   endgenerate
 

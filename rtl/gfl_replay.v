@@ -12,6 +12,7 @@ module gfl_replay (
     rb_oldest,
     ex_peer_ack_valid,
     ex_peer_ack,
+    ex_peer_ack_strict,
     ex_nak_rx_valid,
     ex_nak_rx_base,
     ex_nak_rx_map,
@@ -19,7 +20,7 @@ module gfl_replay (
     sp_rb_rp_ready,
     rb_rp_seq,
     rb_rp_flit,
-    rb_ev_goback,
+    rb_ev_nak_drop,
     rb_ev_ack_timeout,
     rb_ev_ack_err
 );
@@ -38,6 +39,7 @@ module gfl_replay (
   output wire [GFL_SEQ_W-1:0] rb_oldest;
   input wire [2-1:0] ex_peer_ack_valid;
   input wire [2*GFL_SEQ_W-1:0] ex_peer_ack;
+  input wire [2-1:0] ex_peer_ack_strict;
   input wire ex_nak_rx_valid;
   input wire [GFL_SEQ_W-1:0] ex_nak_rx_base;
   input wire [GFL_NAK_MAP_W-1:0] ex_nak_rx_map;
@@ -45,7 +47,7 @@ module gfl_replay (
   input wire [2-1:0] sp_rb_rp_ready;
   output wire [2*GFL_SEQ_W-1:0] rb_rp_seq;
   output wire [2*GFL_FLIT_W-1:0] rb_rp_flit;
-  output wire rb_ev_goback;
+  output wire rb_ev_nak_drop;
   output wire rb_ev_ack_timeout;
   output wire rb_ev_ack_err;
 
@@ -192,7 +194,7 @@ module gfl_replay (
   reg nak_valid_q;
   reg [GFL_SEQ_W-1:0] nak_base_q;
   reg [GFL_NAK_MAP_W-1:0] nak_map_q;
-  reg ev_goback_q;
+  reg ev_nak_drop_q;
   reg ev_ack_timeout_q;
   reg ev_ack_err_q;
 
@@ -223,11 +225,13 @@ module gfl_replay (
   wire [GFL_SEQ_W-1:0] retired = oldest_d - oldest_q;
 
   // An ack up to half the sequence space ahead of O-1 but past N-1 is an
-  // error. One further ahead is read as older, like one behind O-1.
-  wire ack_err0 = ack_valid0 && (step0 > span) && (step0 <= SEQ_HALF);
+  // error. One further ahead is read as older, like one behind O-1. NULL and
+  // STATUS flits also leave a side that is not UP, so only an ack carried by
+  // DATA or NAK can be an error.
+  wire ack_err0 = ack_valid0 && ex_peer_ack_strict[0] && (step0 > span) && (step0 <= SEQ_HALF);
   wire err1_alone = (step1 > span) && (step1 <= SEQ_HALF);
   wire err1_after0 = (step1_after0 > span_after0) && (step1_after0 <= SEQ_HALF);
-  wire ack_err1 = ack_valid1 && (ack_take0 ? err1_after0 : err1_alone);
+  wire ack_err1 = ack_valid1 && ex_peer_ack_strict[1] && (ack_take0 ? err1_after0 : err1_alone);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -513,17 +517,17 @@ module gfl_replay (
   // EVENTS
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ev_goback_q      <= 1'b0;
+      ev_nak_drop_q    <= 1'b0;
       ev_ack_timeout_q <= 1'b0;
       ev_ack_err_q     <= 1'b0;
     end else begin
-      ev_goback_q      <= start;
+      ev_nak_drop_q    <= 1'b0;
       ev_ack_timeout_q <= timeout;
       ev_ack_err_q     <= ack_err0 || ack_err1;
     end
   end
 
-  assign rb_ev_goback = ev_goback_q;
+  assign rb_ev_nak_drop = ev_nak_drop_q;
   assign rb_ev_ack_timeout = ev_ack_timeout_q;
   assign rb_ev_ack_err = ev_ack_err_q;
 

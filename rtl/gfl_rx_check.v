@@ -14,6 +14,7 @@ module gfl_rx_check (
     ex_rs_wr_payload,
     ex_peer_ack_valid,
     ex_peer_ack,
+    ex_peer_ack_strict,
     ex_nak_rx_valid,
     ex_nak_rx_base,
     ex_nak_rx_map,
@@ -51,6 +52,7 @@ module gfl_rx_check (
   output wire [PORTS*GFL_PAYLOAD_W-1:0] ex_rs_wr_payload;
   output wire [PORTS-1:0] ex_peer_ack_valid;
   output wire [PORTS*GFL_SEQ_W-1:0] ex_peer_ack;
+  output wire [PORTS-1:0] ex_peer_ack_strict;  // from DATA or NAK, sent only while UP
   output wire ex_nak_rx_valid;
   output wire [GFL_SEQ_W-1:0] ex_nak_rx_base;
   output wire [GFL_NAK_MAP_W-1:0] ex_nak_rx_map;
@@ -79,6 +81,7 @@ module gfl_rx_check (
   wire [PORTS-1:0] current;
   wire [PORTS-1:0] take_data;
   wire [PORTS-1:0] take_ack;
+  wire [PORTS-1:0] ack_strict;
   wire [PORTS-1:0] take_mark;
   wire [PORTS-1:0] take_nak;
   wire [PORTS-1:0] take_init;
@@ -120,6 +123,7 @@ module gfl_rx_check (
       // Types 5 to 7 are dropped without effect while UP.
       assign take_data[port] = current[port] && is_data;
       assign take_ack[port] = current[port] && (is_null || is_data || is_nak || is_status);
+      assign ack_strict[port] = is_data || is_nak;
       assign take_mark[port] = current[port] &&
           (is_null || (is_data && !replay) || is_nak || is_status);
       assign take_nak[port] = current[port] && is_nak;
@@ -148,6 +152,7 @@ module gfl_rx_check (
   reg [PORTS*GFL_PAYLOAD_W-1:0] rs_wr_payload_q;
   reg [PORTS-1:0] peer_ack_valid_q;
   reg [PORTS*GFL_SEQ_W-1:0] peer_ack_q;
+  reg [PORTS-1:0] peer_ack_strict_q;
 
   wire [GFL_SEQ_W-1:0] data_seq_low = take_data[0] ? seq_first : seq_second;
   wire [GFL_PAYLOAD_W-1:0] data_payload_low = take_data[0] ? payload_first : payload_second;
@@ -167,6 +172,7 @@ module gfl_rx_check (
     rs_wr_seq_q <= {seq_second, data_seq_low};
     rs_wr_payload_q <= {payload_second, data_payload_low};
     peer_ack_q <= {ack_second, ack_low};
+    peer_ack_strict_q <= {ack_strict[1], take_ack[0] ? ack_strict[0] : ack_strict[1]};
   end
 
   // LANE MARKS
@@ -286,6 +292,7 @@ module gfl_rx_check (
   assign ex_rs_wr_payload = rs_wr_payload_q;
   assign ex_peer_ack_valid = peer_ack_valid_q;
   assign ex_peer_ack = peer_ack_q;
+  assign ex_peer_ack_strict = peer_ack_strict_q;
   assign ex_nak_rx_valid = nak_rx_valid_q;
   assign ex_nak_rx_base = nak_rx_base_q;
   assign ex_nak_rx_map = nak_rx_map_q;

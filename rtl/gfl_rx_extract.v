@@ -27,6 +27,7 @@ module gfl_rx_extract #(
     rs_entered,
     ex_peer_ack_valid,
     ex_peer_ack,
+    ex_peer_ack_strict,
     ex_nak_rx_valid,
     ex_nak_rx_base,
     ex_nak_rx_map,
@@ -79,6 +80,7 @@ module gfl_rx_extract #(
   input wire [GFL_WINDOW_MAX-1:0] rs_entered;
   output wire [2-1:0] ex_peer_ack_valid;
   output wire [2*GFL_SEQ_W-1:0] ex_peer_ack;
+  output wire [2-1:0] ex_peer_ack_strict;
   output wire ex_nak_rx_valid;
   output wire [GFL_SEQ_W-1:0] ex_nak_rx_base;
   output wire [GFL_NAK_MAP_W-1:0] ex_nak_rx_map;
@@ -172,6 +174,7 @@ module gfl_rx_extract #(
       .ex_rs_wr_payload     (ex_rs_wr_payload),
       .ex_peer_ack_valid    (ex_peer_ack_valid),
       .ex_peer_ack          (ex_peer_ack),
+      .ex_peer_ack_strict   (ex_peer_ack_strict),
       .ex_nak_rx_valid      (ex_nak_rx_valid),
       .ex_nak_rx_base       (ex_nak_rx_base),
       .ex_nak_rx_map        (ex_nak_rx_map),

@@ -49,7 +49,8 @@ module gfl_spray #(
     sp_slot_flit,
     sp_ev_tx_flits,
     sp_ev_replay_flits,
-    sp_ev_nak_tx
+    sp_ev_nak_tx,
+    sp_ev_lane_data
 );
 
   `include "gfl_defs.vh"
@@ -99,6 +100,7 @@ module gfl_spray #(
   output wire [2-1:0] sp_ev_tx_flits;
   output wire [2-1:0] sp_ev_replay_flits;
   output wire sp_ev_nak_tx;
+  output wire [NUM_LANES-1:0] sp_ev_lane_data;
 
   localparam integer NL = NUM_LANES;
   localparam integer QUEUE_COUNT_W = 2;
@@ -109,7 +111,7 @@ module gfl_spray #(
   wire [    2*GFL_FLIT_W-1:0] new_flit;
   wire [                 1:0] new_pop;
   wire [              NL-1:0] lane_running;
-  wire [              NL-1:0] lane_replay_ok;
+  wire [              NL-1:0] lane_nak_ok;
   wire [NL*QUEUE_COUNT_W-1:0] lane_count;
   wire [       GFL_SEQ_W-1:0] lane_mark;
   wire [              NL-1:0] data_write;
@@ -171,7 +173,7 @@ module gfl_spray #(
       .sp_rb_rp_ready    (sp_rb_rp_ready),
       .rb_rp_flit        (rb_rp_flit),
       .lane_running      (lane_running),
-      .lane_replay_ok    (lane_replay_ok),
+      .lane_nak_ok       (lane_nak_ok),
       .data_write        (data_write),
       .data_select       (data_select),
       .first_flit        (first_flit),
@@ -179,7 +181,8 @@ module gfl_spray #(
       .second_flit       (second_flit),
       .second_replay     (second_replay),
       .lane_mark         (lane_mark),
-      .sp_ev_replay_flits(sp_ev_replay_flits)
+      .sp_ev_replay_flits(sp_ev_replay_flits),
+      .sp_ev_lane_data   (sp_ev_lane_data)
   );
 
   // CONTROL FLITS
@@ -202,7 +205,7 @@ module gfl_spray #(
       .ex_nak_req_base   (ex_nak_req_base),
       .ex_nak_req_map    (ex_nak_req_map),
       .lane_running      (lane_running),
-      .lane_replay_ok    (lane_replay_ok),
+      .lane_nak_ok       (lane_nak_ok),
       .lane_count        (lane_count),
       .lane_mark         (lane_mark),
       .write_nak         (write_nak),

@@ -18,7 +18,7 @@ module gfl_spray_ctrl #(
     ex_nak_req_base,
     ex_nak_req_map,
     lane_running,
-    lane_replay_ok,
+    lane_nak_ok,
     lane_count,
     lane_mark,
     write_nak,
@@ -55,7 +55,7 @@ module gfl_spray_ctrl #(
   input wire [GFL_SEQ_W-1:0] ex_nak_req_base;
   input wire [GFL_NAK_MAP_W-1:0] ex_nak_req_map;
   input wire [NL-1:0] lane_running;
-  input wire [NL-1:0] lane_replay_ok;
+  input wire [NL-1:0] lane_nak_ok;
   input wire [NL*QUEUE_COUNT_W-1:0] lane_count;
   input wire [GFL_SEQ_W-1:0] lane_mark;
   output wire [NL-1:0] write_nak;
@@ -98,7 +98,7 @@ module gfl_spray_ctrl #(
   // The NAK keeps its lane while it waits, and dispatch leaves that lane
   // alone, so a stream of replays can't take every free entry first. A lane
   // with room is preferred when the choice is made.
-  wire [NL-1:0] nak_eligible = lane_replay_ok & lane_running;
+  wire [NL-1:0] nak_eligible = lane_nak_ok & lane_running;
   wire [NL-1:0] nak_roomy = nak_eligible & room;
   wire [NL-1:0] nak_choices = (|nak_roomy) ? nak_roomy : nak_eligible;
   wire [NL-1:0] nak_upper = nak_choices & nak_from_q;

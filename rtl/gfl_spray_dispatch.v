@@ -21,7 +21,7 @@ module gfl_spray_dispatch #(
     sp_rb_rp_ready,
     rb_rp_flit,
     lane_running,
-    lane_replay_ok,
+    lane_nak_ok,
     data_write,
     data_select,
     first_flit,
@@ -29,7 +29,8 @@ module gfl_spray_dispatch #(
     second_flit,
     second_replay,
     lane_mark,
-    sp_ev_replay_flits
+    sp_ev_replay_flits,
+    sp_ev_lane_data
 );
 
   `include "gfl_defs.vh"
@@ -61,7 +62,7 @@ module gfl_spray_dispatch #(
   output wire [2-1:0] sp_rb_rp_ready;
   input wire [2*GFL_FLIT_W-1:0] rb_rp_flit;
   output wire [NL-1:0] lane_running;
-  output wire [NL-1:0] lane_replay_ok;
+  output wire [NL-1:0] lane_nak_ok;
   output wire [NL-1:0] data_write;
   output wire [NL-1:0] data_select;  // 1 takes the second flit
   output wire [GFL_FLIT_W-1:0] first_flit;
@@ -70,6 +71,7 @@ module gfl_spray_dispatch #(
   output wire second_replay;
   output wire [GFL_SEQ_W-1:0] lane_mark;  // G
   output wire [1:0] sp_ev_replay_flits;
+  output wire [NL-1:0] sp_ev_lane_data;  // DATA written into the lane's queue
 
   // LANE PICK
   function automatic [NL-1:0] lowest;
@@ -109,28 +111,33 @@ module gfl_spray_dispatch #(
   reg  [NL-1:0] running_q;
   reg  [NL-1:0] new_ok_q;
   reg  [NL-1:0] replay_ok_q;
+  reg  [NL-1:0] nak_ok_q;
   reg  [NL-1:0] nrz_q;
 
   wire [NL-1:0] running = cfg_lane_tx_en & ~cfg_lane_rst;
   wire [NL-1:0] far_locked = running & ex_far_locked[NL-1:0];
   wire [NL-1:0] far_healthy = far_locked & ex_far_healthy[NL-1:0];
+  wire [NL-1:0] data_lanes = far_locked & cfg_lane_data_en;
+  wire [NL-1:0] data_healthy = data_lanes & ex_far_healthy[NL-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       running_q   <= {NL{1'b0}};
       new_ok_q    <= {NL{1'b0}};
       replay_ok_q <= {NL{1'b0}};
+      nak_ok_q    <= {NL{1'b0}};
       nrz_q       <= {NL{1'b0}};
     end else begin
       running_q   <= running;
-      new_ok_q    <= far_locked & cfg_lane_data_en;
-      replay_ok_q <= (|far_healthy) ? far_healthy : far_locked;
+      new_ok_q    <= data_lanes;
+      replay_ok_q <= (|data_healthy) ? data_healthy : data_lanes;
+      nak_ok_q    <= (|far_healthy) ? far_healthy : far_locked;
       nrz_q       <= cfg_lane_rate;
     end
   end
 
   assign lane_running   = running_q;
-  assign lane_replay_ok = replay_ok_q;
+  assign lane_nak_ok    = nak_ok_q;
 
   // FREE LANES
   reg     [NL-1:0] room;
@@ -256,15 +263,19 @@ module gfl_spray_dispatch #(
 
   // EVENTS
   reg [1:0] ev_replay_flits_q;
+  reg [NL-1:0] ev_lane_data_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ev_replay_flits_q <= 2'd0;
+      ev_lane_data_q    <= {NL{1'b0}};
     end else begin
       ev_replay_flits_q <= {1'b0, take_replay0} + {1'b0, take_replay1};
+      ev_lane_data_q    <= data_write;
     end
   end
 
   assign sp_ev_replay_flits = ev_replay_flits_q;
+  assign sp_ev_lane_data    = ev_lane_data_q;
 
 endmodule

@@ -118,13 +118,14 @@ module gfl_top #(
   wire [                  1:0] sp_ev_tx_flits;
   wire [                  1:0] sp_ev_replay_flits;
   wire                         sp_ev_nak_tx;
+  wire [               NL-1:0] sp_ev_lane_data;
 
   // REPLAY BUFFER
   wire [        GFL_SEQ_W-1:0] rb_oldest;
   wire [                  1:0] rb_rp_valid;
   wire [      2*GFL_SEQ_W-1:0] rb_rp_seq;
   wire [     2*GFL_FLIT_W-1:0] rb_rp_flit;
-  wire                         rb_ev_goback;
+  wire                         rb_ev_nak_drop;
   wire                         rb_ev_ack_timeout;
   wire                         rb_ev_ack_err;
 
@@ -152,6 +153,7 @@ module gfl_top #(
   wire [  2*GFL_PAYLOAD_W-1:0] ex_rs_wr_payload;
   wire [                  1:0] ex_peer_ack_valid;
   wire [      2*GFL_SEQ_W-1:0] ex_peer_ack;
+  wire [                  1:0] ex_peer_ack_strict;
   wire                         ex_nak_rx_valid;
   wire [        GFL_SEQ_W-1:0] ex_nak_rx_base;
   wire [    GFL_NAK_MAP_W-1:0] ex_nak_rx_map;
@@ -238,13 +240,14 @@ module gfl_top #(
       .ev_lane_uncorr      (dec_valid & dec_last & dec_uncorr),
       .ev_lane_corr_count  (dec_corr_count),
       .ev_lane_lock_loss   (al_ev_lock_loss),
+      .ev_lane_tx_data     (sp_ev_lane_data),
       .ev_link_up          (lc_ev_link_up),
       .ev_link_down        (lc_ev_link_down),
       .ev_reinit           (lc_ev_reinit),
       .ev_tx_flits         (sp_ev_tx_flits),
       .ev_replay_flits     (sp_ev_replay_flits),
       .ev_nak_tx           (sp_ev_nak_tx),
-      .ev_goback           (rb_ev_goback),
+      .ev_nak_drop         (rb_ev_nak_drop),
       .ev_ack_timeout      (rb_ev_ack_timeout),
       .ev_ack_err          (rb_ev_ack_err),
       .ev_nak_rx           (ex_ev_nak_rx),
@@ -335,7 +338,8 @@ module gfl_top #(
       .sp_slot_flit      (sp_slot_flit),
       .sp_ev_tx_flits    (sp_ev_tx_flits),
       .sp_ev_replay_flits(sp_ev_replay_flits),
-      .sp_ev_nak_tx      (sp_ev_nak_tx)
+      .sp_ev_nak_tx      (sp_ev_nak_tx),
+      .sp_ev_lane_data   (sp_ev_lane_data)
   );
 
   // REPLAY BUFFER
@@ -352,6 +356,7 @@ module gfl_top #(
       .rb_oldest         (rb_oldest),
       .ex_peer_ack_valid (ex_peer_ack_valid),
       .ex_peer_ack       (ex_peer_ack),
+      .ex_peer_ack_strict(ex_peer_ack_strict),
       .ex_nak_rx_valid   (ex_nak_rx_valid),
       .ex_nak_rx_base    (ex_nak_rx_base),
       .ex_nak_rx_map     (ex_nak_rx_map),
@@ -359,7 +364,7 @@ module gfl_top #(
       .sp_rb_rp_ready    (sp_rb_rp_ready),
       .rb_rp_seq         (rb_rp_seq),
       .rb_rp_flit        (rb_rp_flit),
-      .rb_ev_goback      (rb_ev_goback),
+      .rb_ev_nak_drop    (rb_ev_nak_drop),
       .rb_ev_ack_timeout (rb_ev_ack_timeout),
       .rb_ev_ack_err     (rb_ev_ack_err)
   );
@@ -452,6 +457,7 @@ module gfl_top #(
       .rs_entered           (rs_entered),
       .ex_peer_ack_valid    (ex_peer_ack_valid),
       .ex_peer_ack          (ex_peer_ack),
+      .ex_peer_ack_strict   (ex_peer_ack_strict),
       .ex_nak_rx_valid      (ex_nak_rx_valid),
       .ex_nak_rx_base       (ex_nak_rx_base),
       .ex_nak_rx_map        (ex_nak_rx_map),

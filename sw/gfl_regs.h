@@ -5,7 +5,7 @@
 
 /* IDENTIFICATION */
 #define GFL_REG_ID 0x000u
-#define GFL_ID_VALUE 0x47460100u
+#define GFL_ID_VALUE 0x47460200u
 
 /* CONTROL */
 #define GFL_REG_LINK_CTRL 0x004u
@@ -44,7 +44,7 @@
 #define GFL_REG_CNT_TX_FLITS 0x100u
 #define GFL_REG_CNT_RX_FLITS 0x104u
 #define GFL_REG_CNT_REPLAY_FLITS 0x108u
-#define GFL_REG_CNT_GOBACK 0x10cu
+#define GFL_REG_CNT_NAK_DROP 0x10cu
 #define GFL_REG_CNT_NAK_TX 0x110u
 #define GFL_REG_CNT_NAK_RX 0x114u
 #define GFL_REG_CNT_ACK_TIMEOUT 0x118u
@@ -66,6 +66,12 @@
 #define GFL_REG_LANE_CNT_CODEWORDS 0x00cu
 #define GFL_REG_LANE_CNT(lane, counter) \
   (GFL_REG_LANE_CNT_BASE + (uint32_t)(lane)*GFL_REG_LANE_CNT_STRIDE + (counter))
+
+/* LANE DATA COUNTERS, DATA flits placed on TX lane l, a write of any value clears */
+#define GFL_REG_LANE_TX_DATA_BASE 0x300u
+#define GFL_REG_LANE_TX_DATA_STRIDE 0x4u
+#define GFL_REG_LANE_TX_DATA(lane) \
+  (GFL_REG_LANE_TX_DATA_BASE + (uint32_t)(lane)*GFL_REG_LANE_TX_DATA_STRIDE)
 
 /* FIELDS, bit numbers as in the RTL register map */
 #define GFL_BIT(n) (1u << (n))

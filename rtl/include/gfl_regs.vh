@@ -5,7 +5,7 @@ localparam integer GFL_APB_DATA_W = 32;
 
 // IDENTIFICATION
 localparam [11:0] GFL_REG_ID = 12'h000;  // RO
-localparam [31:0] GFL_ID_VALUE = 32'h4746_0100;  // "GF", release 1.0
+localparam [31:0] GFL_ID_VALUE = 32'h4746_0200;  // "GF", release 2.0
 
 // CONTROL
 localparam [11:0] GFL_REG_LINK_CTRL = 12'h004;  // RW, bit 0 link soft reset
@@ -44,7 +44,7 @@ localparam [11:0] GFL_REG_IRQ_ENABLE = 12'h0c4;  // RW
 localparam [11:0] GFL_REG_CNT_TX_FLITS = 12'h100;
 localparam [11:0] GFL_REG_CNT_RX_FLITS = 12'h104;
 localparam [11:0] GFL_REG_CNT_REPLAY_FLITS = 12'h108;
-localparam [11:0] GFL_REG_CNT_GOBACK = 12'h10c;
+localparam [11:0] GFL_REG_CNT_NAK_DROP = 12'h10c;  // NAK records lost at a full queue
 localparam [11:0] GFL_REG_CNT_NAK_TX = 12'h110;
 localparam [11:0] GFL_REG_CNT_NAK_RX = 12'h114;
 localparam [11:0] GFL_REG_CNT_ACK_TIMEOUT = 12'h118;
@@ -64,6 +64,10 @@ localparam [11:0] GFL_REG_LANE_CNT_CORRECTED = 12'h000;  // corrected symbols
 localparam [11:0] GFL_REG_LANE_CNT_UNCORR = 12'h004;  // uncorrectable codewords
 localparam [11:0] GFL_REG_LANE_CNT_LOCK_LOSS = 12'h008;
 localparam [11:0] GFL_REG_LANE_CNT_CODEWORDS = 12'h00c;
+
+// LANE DATA COUNTERS (RO, a write of any value clears), DATA placed on TX lane l
+localparam [11:0] GFL_REG_LANE_TX_DATA_BASE = 12'h300;
+localparam integer GFL_REG_LANE_TX_DATA_STRIDE = 4;
 
 // CONTROL FIELDS
 localparam integer GFL_LINK_CTRL_RST_BIT = 0;
