@@ -263,6 +263,7 @@ class gfl_tb_env;
     for (int i = 0; i < 512; i++) begin
       if (flit.payload[32+i]) begin
         longint index = target.unwrap(base + 12'(i));
+        target.checked_nak_bits++;
         if (!target.was_lost(index)) begin
           error($sformatf("NAK from %s lane %0d names %0d, which the lanes delivered intact",
                           sender == 0 ? "A" : "B", lane, base + 12'(i)));
@@ -479,7 +480,7 @@ class gfl_tb_env;
       0: return "CNT_TX_FLITS";
       1: return "CNT_RX_FLITS";
       2: return "CNT_REPLAY_FLITS";
-      3: return "CNT_GOBACK";
+      3: return "CNT_NAK_DROP";
       4: return "CNT_NAK_TX";
       5: return "CNT_NAK_RX";
       6: return "CNT_ACK_TIMEOUT";
@@ -530,13 +531,11 @@ class gfl_tb_env;
       compare(id, "CNT_NAK_RX", link_count[id][5], nak_rx, nak_rx);
       if (nak_rx == 0 && out_dir.destroyed_data == 0 && model[1-id].nak_destroyed == 0) begin
         compare(id, "CNT_ACK_TIMEOUT", link_count[id][6], 0, 0);
-        compare(id, "CNT_GOBACK", link_count[id][3], 0, 0);
       end else begin
         longint timeouts = model[1-id].nak_destroyed + out_dir.destroyed_replay + 1;
         compare(id, "CNT_ACK_TIMEOUT", link_count[id][6], 0, timeouts);
-        compare(id, "CNT_GOBACK", link_count[id][3], out_dir.replay_tx > 0 ? 1 : 0,
-                nak_rx + longint'(link_count[id][6]));
       end
+      compare(id, "CNT_NAK_DROP", link_count[id][3], 0, 0);
       compare(id, "CNT_STALE", link_count[id][8], 0, 0);
       compare(id, "CNT_DUP", link_count[id][9], in_dir.expected_dups(), in_dir.expected_dups());
       compare(id, "CNT_REINIT", link_count[id][12], 0, 0);
@@ -592,6 +591,8 @@ class gfl_tb_env;
 
   function void finish();
     report_cover();
+    model[0].summary();
+    model[1].summary();
     for (int d = 0; d < 2; d++) begin
       for (int l = 0; l < 8; l++) begin
         if (lanes[d][l].decoder.errors != 0) begin

@@ -17,6 +17,8 @@ class gfl_tb_dir_model;
   int replays[longint];
   longint last_first[8];
   longint mark_max[8];
+  longint highest_first;  // newest first transmission seen on any lane
+  longint mark_lag_max[8];  // how far a lane's mark fell behind it
   int first_slot[longint];
 
   // FAR RX
@@ -26,6 +28,15 @@ class gfl_tb_dir_model;
   int good_copies[longint];
   longint first_good_replay_rx[longint];
   bit maybe_lost[longint];
+
+  // INIT flits as they left the sender
+  longint init_cycle[$];
+  bit [5:0] init_fields[$];  // INIT payload bits [5:0]
+
+  // CHECKS MADE, for the summary line
+  longint checked_first;
+  longint checked_marks;
+  longint checked_nak_bits;  // NAK bits naming numbers of this direction
 
   // COUNTS IN THE WINDOW
   longint data_first_tx;
@@ -45,6 +56,7 @@ class gfl_tb_dir_model;
     this.dir = dir;
     this.env = env;
     highest_accepted = -1;
+    highest_first = -1;
     foreach (last_first[l]) begin
       last_first[l] = -1;
       mark_max[l] = -1;
@@ -121,6 +133,8 @@ class gfl_tb_dir_model;
             env.error($sformatf("%s: lane %0d carried new DATA %0d while disabled for data", name,
                                 lane.lane, index));
           end
+          checked_first++;
+          if (index > highest_first) highest_first = index;
           first_seen[index] = 1'b1;
           first_slot[index] = flit.slot;
           last_first[lane.lane] = index;
@@ -129,6 +143,10 @@ class gfl_tb_dir_model;
 
       GFL_TYPE_NULL, GFL_TYPE_NAK, GFL_TYPE_STATUS, GFL_TYPE_INIT: begin
         if (flit.ftype == GFL_TYPE_NAK && in_window) nak_tx++;
+        if (flit.ftype == GFL_TYPE_INIT) begin
+          init_cycle.push_back(cycle);
+          init_fields.push_back(flit.payload[5:0]);
+        end
         if (flit.ftype == GFL_TYPE_NULL && flit.payload != '0) begin
           env.error($sformatf("%s: lane %0d NULL with a nonzero payload", name, lane.lane));
         end
@@ -145,6 +163,8 @@ class gfl_tb_dir_model;
                               lane.lane, mark, last_first[lane.lane]));
         end
         if (mark > mark_max[lane.lane]) mark_max[lane.lane] = mark;
+        if (highest_first - mark > mark_lag_max[lane.lane]) mark_lag_max[lane.lane] = highest_first - mark;
+        checked_marks++;
       end
 
       default: env.error($sformatf("%s: lane %0d flit of type %0d", name, lane.lane, flit.ftype));
@@ -193,6 +213,20 @@ class gfl_tb_dir_model;
         end
       end
     end
+  endfunction
+
+  function void summary();
+    $display("INFO %s model: %0d first transmissions, %0d marks, %0d NAK bits checked", name, checked_first,
+             checked_marks, checked_nak_bits);
+  endfunction
+
+  // INITs sent in a cycle range whose payload matches value under mask
+  function int inits_between(longint from_cycle, longint to_cycle, bit [5:0] mask, bit [5:0] value);
+    int count = 0;
+    foreach (init_cycle[i]) begin
+      if (init_cycle[i] >= from_cycle && init_cycle[i] <= to_cycle && (init_fields[i] & mask) == value) count++;
+    end
+    return count;
   endfunction
 
   function bit was_lost(longint index);

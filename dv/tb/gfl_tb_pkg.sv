@@ -12,4 +12,5 @@ package gfl_tb_pkg;
   `include "gfl_tb_env.svh"
   `include "gfl_tb_hooks.svh"
   `include "gfl_tb_tests.svh"
+  `include "gfl_tb_tests_selective.svh"
 endpackage

@@ -35,9 +35,23 @@ class gfl_top_tests;
       "top_goodput": test_goodput();
       "top_goodput_mix": test_goodput_mix();
       "top_apb_regs": test_apb_regs();
-      default: env.error($sformatf("unknown test %s", env.test_name));
+      "top_rst_n_during_init": test_rst_n_during_init();
+      "top_init_guard_round_trip": test_init_guard_round_trip();
+      "top_reinit_during_init": test_reinit_during_init();
+      "top_dup_small_window": test_dup_small_window();
+      "top_mark_wrap_idle_lane": test_mark_wrap_idle_lane();
+      default: begin
+        bit found;
+        run_more(found);
+        if (!found) env.error($sformatf("unknown test %s", env.test_name));
+      end
     endcase
     env.finish();
+  endtask
+
+  // Tests of later releases live in subclasses, which add their names here
+  virtual task automatic run_more(output bit found);
+    found = 1'b0;
   endtask
 
   // HELPERS
@@ -193,8 +207,9 @@ class gfl_top_tests;
       while ((env.source[0].offering || env.vif[0].s_axis_tready !== 1'b1) && env.cycle < deadline) env.clocks(1);
       env.clocks(rng.range(0, 40));
       env.probe_accept = -1;
+      env.probe_ready = -1;
       env.source[0].start(1);
-      while (env.probe_ready < 0 && env.cycle < deadline) env.clocks(1);
+      while ((env.probe_accept < 0 || env.probe_ready < 0) && env.cycle < deadline) env.clocks(1);
       if (env.probe_ready < 0) begin
         env.error("no ack came back for the loop probe");
         break;
@@ -280,6 +295,15 @@ class gfl_top_tests;
     start_traffic(800, 800);
     finish_traffic(1'b1, 60000);
     expect_no_naks();
+    for (int d = 0; d < 2; d++) begin
+      for (int l = 0; l < 8; l++) begin
+        for (int slot = 0; slot < 5; slot++) begin
+          if (env.cover_slot_type[d][l][slot][GFL_TYPE_DATA] == 0 || env.cover_slot_type[d][l][slot][GFL_TYPE_NULL] == 0) begin
+            env.error($sformatf("%s lane %0d slot %0d never carried both DATA and NULL", env.model[d].name, l, slot));
+          end
+        end
+      end
+    end
   endtask
 
   task test_no_nak_under_load();
@@ -648,7 +672,13 @@ class gfl_top_tests;
     env.sink[0].stall_max = 2000;
     env.bring_up();
     env.clear_counters();
-    start_traffic(7000, 2000);
+    start_traffic(9000, 2000);
+    // Two stalls of B's client are placed for certain; the random ones come
+    // on top.
+    env.clocks(1500);
+    env.sink[1].stall_until = env.cycle + 4000;
+    env.clocks(5000);
+    env.sink[1].stall_until = env.cycle + 5000;
     finish_traffic(1'b1, 300000);
     expect_no_naks();
     $display("INFO longest run of A's source blocked: %0d cycles", env.source[0].blocked_run_max);
@@ -663,7 +693,7 @@ class gfl_top_tests;
     end
     env.source[0].lone = 1'b1;
     env.source[0].lone_gap_max = 90;
-    env.source[0].start(300);
+    env.source[0].start(200);
     env.wait_delivered(100000);
     for (int s = 0; s < 5; s++) begin
       $display("MEASURE top_latency_%s_slot%0d %0d cycles", mode, s, env.latency_max[s]);
@@ -739,8 +769,10 @@ class gfl_top_tests;
       full_load();
       start_traffic(64'd1 << 40, 64'd1 << 40);
     end
+    // Losses come about once in 900 cycles, so the window with errors is
+    // long enough to hold some twenty of them.
     env.clocks(3000);
-    measure_rate(8000, with_errors_ab, with_errors_ba);
+    measure_rate(16000, with_errors_ab, with_errors_ba);
     env.set_injection(1'b0);
     env.clocks(3000);
     measure_rate(8000, clean_ab, clean_ba);
@@ -761,12 +793,16 @@ class gfl_top_tests;
     env.bring_up();
     env.clear_counters();
     env.set_injection(1'b1);
-    measure_loop(15, loop);
-    $display("INFO loop %0d cycles at a lane delay of %0d", loop, delay);
-    if (loop > 0 && loop < 360) delay = delay + (360 - loop) / 2;
-    set_delay(delay);
-    env.clocks(1000);
-    measure_loop(15, loop);
+    // The loop grows by two lane delays, so two corrections settle it
+    for (int step = 0; step < 3; step++) begin
+      measure_loop(15, loop);
+      $display("INFO loop %0d cycles at a lane delay of %0d", loop, delay);
+      if (loop <= 0 || (loop >= 356 && loop <= 364) || step == 2) break;
+      delay = delay + (360 - loop) / 2;
+      if (delay < 1) delay = 1;
+      set_delay(delay);
+      env.clocks(1000);
+    end
     $display("MEASURE top_goodput_loop %0d cycles", loop);
     $display("MEASURE top_goodput_lane_delay %0d cycles", delay);
     full_load();
@@ -811,6 +847,150 @@ class gfl_top_tests;
     end
     stop_traffic();
     finish_traffic(1'b1, 100000);
+  endtask
+
+  // HANDSHAKE CASES FROM THE PROTOCOL MODEL
+  // Polls a LINK_STATUS or LANE_LOCK field of one end every few cycles
+  task wait_field(int id, bit [11:0] addr, bit [31:0] mask, bit [31:0] value, int timeout, string what);
+    bit [31:0] data;
+    longint deadline = env.cycle + timeout;
+    while (env.cycle < deadline) begin
+      env.read(id, addr, data);
+      if ((data & mask) == value) return;
+      env.clocks(4);
+    end
+    env.error($sformatf("%s not seen within %0d cycles", what, timeout));
+    env.finish();
+    $finish;
+  endtask
+
+  // The case is reached only if such INITs left the sender within one lane
+  // delay of the event, so they are still on the lanes.
+  function void expect_inits_in_flight(int sender, bit [5:0] mask, bit [5:0] value, string what);
+    int count = env.model[sender].inits_between(env.cycle - env.lanes[sender][0].delay, env.cycle, mask, value);
+    $display("INFO %0d of %s on the lanes", count, what);
+    if (count == 0) env.error($sformatf("none of %s on the lanes, the case was not reached", what));
+  endfunction
+
+  // Long lanes keep INITs in flight across the event. The round trip stays
+  // under the reset value of INIT_GUARD, which is what A runs with right
+  // after rst_n.
+  task handshake_setup();
+    env.watchdog_limit = 200000;
+    set_delay(300);
+    random_skew(16);
+    while (env.reset_hold[0] > 0 || env.reset_hold[1] > 0) env.clocks(1);
+    env.clocks(4);
+    env.phase = "bring-up";
+    env.program_both();
+  endtask
+
+  // After the event the link must come up once, and traffic must then be
+  // delivered exactly once with every counter as the model predicts.
+  task handshake_finish();
+    longint up_cycle;
+    env.phase = "bring-up";
+    env.wait_up(80000, up_cycle);
+    $display("INFO link up at cycle %0d", up_cycle);
+    env.clocks(3000);
+    env.clear_counters();
+    start_traffic(2000, 2000);
+    finish_traffic(1'b1, 100000);
+    expect_no_naks();
+  endtask
+
+  task test_rst_n_during_init();
+    handshake_setup();
+    // B has stored A's epoch 0, so its INITs in flight now echo it
+    wait_field(1, GFL_REG_LINK_STATUS, 32'h0000_0400, 32'h0000_0400, 40000, "B storing A's epoch");
+    for (int i = 0; i < 200; i++) begin
+      if (env.model[1].inits_between(env.cycle - 100, env.cycle, 6'b011100, 6'b000100) > 0) break;
+      env.clocks(1);
+    end
+    $display("INFO rst_n of A at cycle %0d with B's echoing INITs on the lanes", env.cycle);
+    expect_inits_in_flight(1, 6'b011100, 6'b000100, "B's INITs echoing epoch 0");
+    env.assert_reset(0, 10);
+    env.set_rates();
+    env.program_end(0);
+    handshake_finish();
+  endtask
+
+  task test_init_guard_round_trip();
+    handshake_setup();
+    // B's receive lanes have locked, so A's next INIT reaches B after A is reset
+    wait_field(1, GFL_REG_LANE_LOCK, 32'h0000_00ff, 32'h0000_00ff, 40000, "B locking A's lanes");
+    env.clocks(env.init_period + 20);
+    $display("INFO rst_n of A at cycle %0d with its own INITs on the lanes", env.cycle);
+    expect_inits_in_flight(0, 6'b000011, 6'b000000, "A's INITs of epoch 0");
+    env.assert_reset(0, 10);
+    env.set_rates();
+    env.program_end(0);
+    handshake_finish();
+  endtask
+
+  task test_reinit_during_init();
+    bit [31:0] status;
+    handshake_setup();
+    // One lane from B to A is slow, so B's epoch 0 INIT can still be on it
+    // after B has moved to epoch 1.
+    env.lanes[1][3].skew = 48;
+    wait_field(0, GFL_REG_LINK_STATUS, 32'h0000_0400, 32'h0000_0400, 40000, "A storing B's epoch");
+    $display("INFO link soft reset of B at cycle %0d during the handshake", env.cycle);
+    expect_inits_in_flight(1, 6'b000011, 6'b000000, "B's INITs of epoch 0");
+    env.write(1, GFL_REG_LINK_CTRL, 1, GFL_APB_ACT_SOFT_RESET, 1);
+    env.clocks(20);
+    env.write(1, GFL_REG_LINK_CTRL, 0, GFL_APB_ACT_SOFT_RESET, 0);
+    env.read(1, GFL_REG_LINK_STATUS, status);
+    if (status[GFL_LS_EPOCH_LSB+:2] != 2'd1) env.error($sformatf("B epoch %0d after one link soft reset", status[5:4]));
+    handshake_finish();
+  endtask
+
+  // A tiny window and an ack timeout far below the loop make every flit go
+  // back several times, so replays reach the far RX after E has moved past
+  // them by more than the window. They must count as duplicates.
+  task test_dup_small_window();
+    env.watchdog_limit = 300000;
+    env.window = 4;
+    env.ack_timeout = 40;
+    random_skew(48);
+    env.bring_up();
+    env.clear_counters();
+    start_traffic(400, 400);
+    finish_traffic(1'b0, 200000);
+    for (int id = 0; id < 2; id++) begin
+      longint dups = env.model[1-id].expected_dups();
+      env.compare(id, "CNT_DUP", env.link_count[id][9], dups, dups);
+      env.compare(id, "CNT_ACK_TIMEOUT", env.link_count[id][6], 1, 1000000);
+      env.compare(id, "CNT_REPLAY_FLITS", env.link_count[id][2], env.model[id].replay_tx, env.model[id].replay_tx);
+      env.compare(id, "CNT_ACK_ERR", env.link_count[id][11], 0, 0);
+      env.compare(id, "CNT_CRC_ERR", env.link_count[id][7], 0, 0);
+      env.compare(id, "CNT_LOST", env.link_count[id][13], 0, 0);
+    end
+  endtask
+
+  // Lane 7 carries no data while more than half the sequence space goes
+  // by on the other lanes. Its NULL marks must keep up, so that DATA on it
+  // afterwards is never compared against a mark from the other half.
+  task test_mark_wrap_idle_lane();
+    env.watchdog_limit = 250000;
+    env.data_mask[0] = 8'h7f;
+    env.data_mask[1] = 8'h7f;
+    random_skew(48);
+    full_load();
+    env.bring_up();
+    env.clear_counters();
+    start_traffic(6000, 6000);
+    while (env.board[0].delivered < 4500 && env.cycle < env.watchdog_limit) env.clocks(100);
+    set_data_lanes(8'hff);
+    finish_traffic(1'b1, 100000);
+    expect_no_naks();
+    for (int d = 0; d < 2; d++) begin
+      $display("INFO %s: lane 7 mark fell at most %0d behind the newest first transmission", env.model[d].name,
+               env.model[d].mark_lag_max[7]);
+      if (env.model[d].mark_lag_max[7] >= 1024) env.error($sformatf("%s: lane 7 mark fell %0d behind", env.model[d].name,
+                                                               env.model[d].mark_lag_max[7]));
+      if (env.model[d].data_per_lane[7] == 0) env.error($sformatf("%s: lane 7 never carried data after its return", env.model[d].name));
+    end
   endtask
 
   // APB REGISTER TEST

@@ -32,7 +32,12 @@ TOP_TESTS := \
 	top_latency \
 	top_goodput \
 	top_goodput_mix \
-	top_apb_regs
+	top_apb_regs \
+	top_rst_n_during_init \
+	top_init_guard_round_trip \
+	top_reinit_during_init \
+	top_dup_small_window \
+	top_mark_wrap_idle_lane
 
 TESTS += $(TOP_TESTS)
 
