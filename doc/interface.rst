@@ -477,9 +477,49 @@ as follows.
   weight 2 for PAM4 and 1 for NRZ (LANE_RATE). A lane whose slot is due now
   with an empty queue is served first, and the deficits are refilled when no
   lane with room has any left.
-* Replays and NAK flits go to running lanes that the far RX reports locked and
-  healthy, or to any running far-locked lane when none is healthy.
+* Replays go to running lanes whose LANE_DATA_EN bit is 1 and that the far RX
+  reports locked and healthy, or, when none of those is healthy, to any
+  running far-locked lane whose LANE_DATA_EN bit is 1. NAK flits go to running
+  lanes that the far RX reports locked and healthy, or to any running
+  far-locked lane when none is healthy.
 * INIT and STATUS go on every running lane.
+
+Adding and removing a lane
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Lanes are added and removed while traffic runs, one end's TX at a time, and
+the far end needs no register write. LANE_TX_DATA, LANE_LOCK and FAR_LANES
+show each step.
+
+To add TX lane l:
+
+1. Set LANE_RATE bit l to the lane's rate and LANE_DATA_EN bit l to 1.
+2. Set LANE_TX_EN bit l to 1. The lane sends a marker and then NULL
+   codewords.
+3. The far RX locks lane l (far LANE_LOCK bit, far IRQ bit 2) and reports it
+   in its next STATUS, which it sends at once because its lock mask changed.
+4. FAR_LANES bit l sets at this end, and new DATA and replays are placed on
+   lane l from the next cycle. LANE_TX_DATA of lane l starts to count.
+
+To remove TX lane l:
+
+1. Clear LANE_DATA_EN bit l. No DATA is placed on lane l from the next cycle,
+   and LANE_TX_DATA of lane l stops. Flits already in its queue go out, and
+   the lane keeps sending NULL codewords, whose marks keep the far loss rule
+   moving for every other lane.
+2. Wait until the lane's queued flits have been sent, which takes at most two
+   codewords of the lane, 150 cycles at NRZ.
+3. Clear LANE_TX_EN bit l. The codeword in progress is cut, and the far RX
+   loses lock at its count rule (far LANE_CNT_LOCK_LOSS) and drops the lane
+   from its loss rule. Its next STATUS clears FAR_LANES bit l here.
+
+A lane cleared from LANE_TX_EN without step 2, or one that fails, has DATA in
+flight. Its codewords that reached the far decoder in full are delivered. The
+rest are found lost through the marks of the other lanes, NAKed and replayed
+on the remaining lanes, so no flit is lost, and the far RX's STATUS stops this
+end from placing anything further on the lane. The last data lane must not be
+removed while traffic runs, because new DATA then waits in the new-flit buffer
+until a data lane is added.
 
 Receive
 ~~~~~~~
@@ -517,7 +557,12 @@ can be miscorrected, as with galois, and the CRC then catches its flits.
 
 A good flit is one from a locked lane, in a codeword not flagged
 uncorrectable, whose CRC matches. Flits that fail the CRC are dropped and
-counted in CNT_CRC_ERR in every link state.
+counted in CNT_CRC_ERR in every link state, except a flit whose 1024 bits are
+all zero, which is dropped without a count. No framer sends such a flit,
+because the CRC of an all-zero header and payload is not zero. It is what a
+TX lane that was cut or disabled leaves behind, since the zero stream decodes
+as a clean codeword until its count breaks the count rule, so counting it
+would report a CRC error at every lane removal.
 
 A lane that loses lock leaves the loss rule at once, so its missing flits can
 be found lost through the marks of the other lanes. Flits of its codewords
@@ -676,7 +721,7 @@ Control and configuration
      - RW
      - 4096
      - 1 to 2^20-1
-     - cycles without progress of O before go-back, [19:0]
+     - cycles without progress of O before O is replayed, [19:0]
    * - 0x03C
      - STATUS_PERIOD
      - RW
@@ -1094,29 +1139,51 @@ to two periods later. Both timer bits of a number clear when E passes it.
 Replay
 ~~~~~~
 
-The first release replays by go-back. The TX resends O to N-1 in order with
-the replay flag set and the stored payload, sequence number and epoch. A number
-that an ack retires before it is read for replay is skipped, and reading goes
-on from the new O.
+Lost flits are recovered by selective replay. The TX resends exactly the
+numbers that a NAK names and that are still outstanding, plus O alone when
+the ack timeout fires. A replay is the stored flit with the replay flag set,
+so its sequence number, payload and epoch are those of its first
+transmission. Replays are placed ahead of new DATA, on the lanes given under
+Transmit, so a number is never held back for the lane it was lost on.
 
-A go-back starts on either of these:
+Every good NAK taken while UP becomes a NAK record (base and bitmap) at the
+tail of a queue of 4 records. A NAK that arrives with the queue full is
+dropped and counted in CNT_NAK_DROP. Nothing is lost by the drop, because the
+far RX NAKs every number that is still missing again one to two NAK periods
+later, and the ack timeout covers O. The queue holds the NAKs that can arrive
+while one record is scanned, which is a few tens of cycles.
 
-* a good NAK, taken as the table above allows, whose bitmap masked to [O, N)
-  holds a number whose holdoff bit is clear. The NAK is judged against the O
-  left by the acks of the cycle it arrives in.
-* the ack timeout, when O has not changed for ACK_TIMEOUT cycles while N
-  differs from O and no go-back runs. It ignores holdoff, and its timer
-  restarts when O changes and when a go-back starts.
+The head record's bitmap is masked once, when it is loaded, with the numbers
+in [O, N) and with the holdoff vectors. The remaining numbers are then taken
+one per cycle, lowest map position first, so the numbers of one record leave
+in map order, which is sequence order from the base. Each number is checked
+again just before its replay buffer read, against O and N and the holdoff
+bits as they stand in that cycle. A number that fails the check is skipped
+without a read. A number therefore is replayed only while it is outstanding
+and not held off, whatever acks and other records did after its record was
+loaded.
 
-A NAK that starts a go-back while one runs restarts it from O. Every number
-read for replay sets its holdoff bit. Holdoff uses two 1024-bit vectors
-(replayed this period, replayed last period) that rotate every HOLDOFF_PERIOD
-cycles, and an ack clears the bits of the numbers it retires, so S+1024 never
-inherits the holdoff of S.
+Holdoff uses two 1024-bit vectors (replayed this period, replayed last
+period) that rotate every HOLDOFF_PERIOD cycles. Every replay buffer read sets
+the bit of its number, and an ack clears the bits of the numbers it retires,
+so S+1024 never inherits the holdoff of S. A number replayed in this or the
+last holdoff period is skipped by later records, so two NAKs that name a
+replay still in flight cost one replay. HOLDOFF_PERIOD must be less than half
+of NAK_PERIOD, so that the far RX's repeated NAK for a replay that was itself
+lost always finds the holdoff expired.
+
+The ack timeout fires when O has not changed for ACK_TIMEOUT cycles while N
+differs from O. It replays O alone, ignoring holdoff, and its timer restarts
+when O changes and when it fires. ACK_TIMEOUT should exceed the complete round
+trip plus two NAK periods, so that it acts only when every NAK for O has been
+lost.
 
 Note that long RX backpressure at the far side holds O, so the ack timeout
-then repeats the go-back about every ACK_TIMEOUT cycles and the far RX drops
-the replays as duplicates.
+then replays O about every ACK_TIMEOUT cycles and the far RX drops those
+replays as duplicates.
+
+Each direction's NAK_PERIOD must exceed the complete round trip, so that a
+replay answering a NAK normally arrives before the number is due again.
 
 Delivery guarantee
 ~~~~~~~~~~~~~~~~~~
@@ -1134,8 +1201,8 @@ Re-initialization
 
 A re-initialization flushes:
 
-* N, O and E, the replay buffer pointers, the go-back state and the holdoff
-  vectors,
+* N, O and E, the replay buffer pointers, the NAK record queue, the record
+  being scanned, the holdoff vectors,
 * the ack timer and the highest peer ack taken,
 * the new-flit buffer, the lane queues and the dispatch and replay pipelines,
   with RAM reads in flight cancelled,
@@ -1258,12 +1325,17 @@ Requests that meet
    * - Two good STATUS flits in one cycle
      - FAR_LANES takes the second in merge order (higher slot, then higher
        lane)
-   * - Ack timeout and a NAK start in the same cycle
-     - one go-back
-   * - NAK received while a go-back runs
-     - the go-back restarts from O when the NAK starts one
-   * - Ack covering a number whose replay read has not been issued
-     - the replay of that number is dropped
+   * - Ack timeout and a NAK record's number due for a read in the same cycle
+     - O is read first, and the record's number waits a cycle
+   * - NAK arriving with the NAK queue full
+     - dropped and counted in CNT_NAK_DROP, the far RX NAKs its numbers again
+   * - Two NAK records naming the same number
+     - one replay, the later record finds the holdoff bit set
+   * - NAK naming a number whose replay is already queued or on the lanes
+     - skipped by holdoff while the replay is in this or the last holdoff
+       period
+   * - Ack covering a number after its record was loaded and before its read
+     - the number is skipped, no read is made
    * - Ack covering a number whose replay is already queued on a lane
      - the replay is sent, and the far RX drops it as a duplicate
    * - Replay read and new flit write in the same replay buffer bank
