@@ -185,7 +185,7 @@ models outside CI.
      - Fixed. After every re-initialization, rst_n included, a side ignores
        received INITs for INIT_GUARD cycles of INIT.
      - top_rst_n_during_init
-     - planned
+     - passes in make test
    * - 18
      - The same with a guard of one lane latency. A's old INIT reaches B
        just after A's reset, and B's answer to it reaches A after the guard
@@ -194,7 +194,7 @@ models outside CI.
      - Fixed. INIT_GUARD must exceed the complete round trip, and its reset
        value is 1024 cycles.
      - top_init_guard_round_trip
-     - planned
+     - passes in make test
    * - 19
      - B re-initializes (epoch 0 to 1) while its epoch 0 INIT is on a slow
        lane. A goes UP on that INIT, then takes B's epoch 1 INIT, which was
@@ -202,7 +202,7 @@ models outside CI.
      - serious
      - Fixed. The UP guard also covers an INIT with a new peer epoch.
      - top_reinit_during_init
-     - planned
+     - passes in make test
    * - 20
      - B's NULL with ack 7, formed before any delivery, arrives on lane 0
        after a NULL with ack 0 on lane 1, and the stale ack reads as past
@@ -219,7 +219,7 @@ models outside CI.
      - minor
      - Fixed. The resequencer treats [E-2048, E) as duplicates.
      - top_dup_small_window
-     - planned
+     - passes in make test
    * - 22
      - Lane 0 last carried a NULL with mark 7, formed before DATA 0. DATA 0
        to 2 go on lane 1, and DATA 3 then arrives on lane 0 half the
@@ -230,7 +230,7 @@ models outside CI.
        beats, so no mark falls that far behind, and the model states this as
        a timing assumption.
      - top_mark_wrap_idle_lane
-     - planned
+     - passes in make test
    * - 23
      - A replay request waits behind a stalled read while the window moves a
        whole lap, and its number becomes valid again.

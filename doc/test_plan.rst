@@ -204,7 +204,7 @@ Each counterexample of the protocol models is covered by a top-level test
 top_traffic_pam4x8 checks CNT_ACK_ERR stays zero while acks are reordered by
 skew, and top_random_errors and top_seq_wrap_replay run go-back replays against
 incoming acks while gfl_replay_checker asserts that every replay read lies in
-[O, N). The tests below are planned and not yet in the suite.
+[O, N). The tests below cover the other five.
 
 .. list-table::
    :header-rows: 1
@@ -233,7 +233,7 @@ incoming acks while gfl_replay_checker asserts that every replay read lies in
        the link comes up, delivery guarantee
    * - top_dup_small_window
      - 21
-     - WINDOW 2 at A, a short ACK_TIMEOUT and skewed lanes, so replays arrive
+     - WINDOW 4, ACK_TIMEOUT 40 and skewed lanes, so replays arrive
        after E has moved more than a window past them
      - CNT_SEQ_ERR zero, CNT_DUP as the model predicts
    * - top_mark_wrap_idle_lane
