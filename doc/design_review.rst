@@ -10,6 +10,13 @@ counterexamples in rows 17 to 24, each named, where the model has one, by the
 switch that restores the old rule (Protocol models). Every fix is now part of
 the Microarchitecture and Interface specification documents.
 
+A review of the second release's design (selective replay, replay on healthy
+lanes, live lane add and remove) gave rows 25 to 30. Their fixes are proposals
+until the design team settles them. The figures in row 25 take the 1 us
+complete loop as 360 cycles and the 8 PAM4 lanes as 1.085 flits per cycle, so
+the 1022 flits the window admits last 942 cycles and a codeword is lost about
+every 922 cycles.
+
 A test marked planned is not yet in the suite. make model runs the protocol
 models outside CI.
 
@@ -250,3 +257,107 @@ models outside CI.
      - top_random_errors, top_seq_wrap_replay (gfl_replay_checker: every
        replay read in [O, N))
      - passes in make test
+   * - 25
+     - One loss is acked about two loops plus its detection after its first
+       send (765 to 820 cycles), so a single loss never stalls the window. A
+       loss whose NAK or one of whose five replays is lost as well (about 3% of
+       losses, as the five replays go out in five codewords) waits for the far
+       RX's next NAK, one to two NAK periods later. At the reset NAK_PERIOD of
+       1024 the window then stalls for 880 to 1900 cycles, which costs about
+       4.5% of goodput on top of the 0.5% the replays take. At a NAK_PERIOD of
+       400, just over the loop, the total is still about 2%. The
+       Microarchitecture gives no goodput budget.
+     - serious
+     - Proposed. Add a goodput budget with this second-round term to the
+       Microarchitecture. Shorten the second round, for example with NAK timers
+       of finer grain, so that a number is NAKed again one loop and a margin
+       after its NAK, and send each NAK on two lanes. Lower the NAK_PERIOD
+       reset value to match.
+     - top_goodput, with errors on NAK and replay codewords as well and the
+       register values printed
+     - planned
+   * - 26
+     - The reset HOLDOFF_PERIOD (512) is not below half the reset NAK_PERIOD
+       (1024), which the Replay section requires, and the rule is not enough
+       anyway. The far RX NAKs S in the last cycle of a NAK period (cycle 1023)
+       and again at cycle 2048. The first NAK reaches the replay buffer D
+       cycles later, and S is read r cycles after that, in the first cycle of a
+       holdoff period, so its bit stays set until 2046 + D + r. The replay is
+       lost, and the second NAK, arriving at 2048 + D, is masked whenever r is
+       2 or more (4 or more with HOLDOFF_PERIOD 511). Lane skew between the two
+       NAKs widens the gap by up to 52 cycles. S waits for the NAK at 4096 or
+       the ack timeout, about 2000 cycles more.
+     - minor
+     - Proposed. State the rule as twice HOLDOFF_PERIOD plus the largest delay
+       from NAK arrival to replay read plus the largest lane skew below
+       NAK_PERIOD, and lower the HOLDOFF_PERIOD reset value (256, for example).
+     - top_replay_lost_holdoff (replay of S dropped, first NAK at the end of a
+       NAK period, S replayed on the second NAK)
+     - planned
+   * - 27
+     - NAK flits may go to any running lane the far RX reports locked and
+       healthy, and LANE_DATA_EN is not a condition. During removal step 2 of
+       lane 3, a NAK naming 700 and 701 is formed into the codeword in progress
+       on lane 3. Step 3 cuts that codeword, and only a queued NAK moves to
+       another lane, so the NAK is lost. The far TX replays 700 and 701 only
+       after the next NAK, one to two NAK periods later, and the window stalls
+       meanwhile.
+     - minor
+     - Proposed. Place NAK flits on lanes with LANE_DATA_EN 1 as replays are,
+       falling back to other running far-locked lanes only when no data lane
+       can take them, so that step 1 also stops NAKs.
+     - top_lane_remove_nak (lane removed while the other direction has losses,
+       no NAK on a lane with LANE_DATA_EN 0, CNT_NAK_TX equal to the far
+       CNT_NAK_RX)
+     - planned
+   * - 28
+     - The replay path checks S against O in one cycle and reads it, setting
+       its holdoff bit, later. An ack that retires S between the check and the
+       read (an ack timeout read of O in the cycle O is acked, for example)
+       clears the bit and the read sets it again, so S is retired with its bit
+       set. Once the window reopens, S+1024 is sent at once. If it is lost, its
+       NAK arrives about 450 cycles later, within the 512 to 1024 cycles of
+       holdoff, and is masked. Row 7's extra NAK period returns. Requests that
+       meet has no row for this, and the Microarchitecture still describes
+       go-back replay, so the order of check, read and bit set is not stated
+       anywhere.
+     - minor
+     - Proposed. A read sets the holdoff bit only while its number is still in
+       [O, N) at that edge, and the ack clear wins a same-cycle collision. Add
+       the row to Requests that meet and the selective replay pipeline to the
+       Microarchitecture.
+     - gfl_replay_checker (every set holdoff bit maps to a number in [O, N)),
+       top_holdoff_alias with an ack at the read
+     - planned
+   * - 29
+     - Lane 2 is cleared from LANE_TX_EN and set again (add steps 1 and 2) 200
+       cycles later, or is given a short LANE_RST pulse. The far RX loses lock
+       on the cut only at its count rule, and its STATUS takes about 300 cycles
+       to clear FAR_LANES bit 2 here. Until then bit 2 is still set, so new
+       DATA and replays go onto lane 2 from its first codeword, before the far
+       RX can lock to it. They are lost, and the replays among them need a
+       second NAK one to two NAK periods later.
+     - minor
+     - Proposed. Clear the TX's own copy of far-locked bit l when lane l stops
+       running and take it again only from a STATUS that reports the lane
+       locked after it has been reported unlocked. The add procedure starts
+       only with FAR_LANES bit l clear.
+     - top_lane_readd_fast (lane re-added within 200 cycles and a LANE_RST
+       pulse under traffic, no DATA on lane 2 before the far RX relocks)
+     - planned
+   * - 30
+     - STATUS carries no order. Far RX lanes 3 and 4 lose lock 20 cycles apart,
+       so STATUS 1 (lane 4 locked) and STATUS 2 (lane 4 unlocked) go out on
+       every lane 20 cycles apart. With 48 beats of skew the copy of STATUS 1
+       on the slowest lane arrives after the copy of STATUS 2 on the fastest
+       one and sets FAR_LANES bit 4 again. If the copy of STATUS 2 on the
+       slowest lane is in an uncorrectable codeword, the stale mask stays for
+       up to STATUS_PERIOD (1024 cycles), and DATA and replays go to a lane the
+       far RX cannot receive.
+     - minor
+     - Proposed. STATUS carries a small count in its payload, and a STATUS
+       older than the last one taken is ignored. Two STATUS flits in one cycle
+       are then ordered by count and not by merge order.
+     - top_status_reorder (two lock changes within the skew, the last copy of
+       the newer STATUS dropped)
+     - planned
