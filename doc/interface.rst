@@ -479,9 +479,16 @@ as follows.
   lane with room has any left.
 * Replays go to running lanes whose LANE_DATA_EN bit is 1 and that the far RX
   reports locked and healthy, or, when none of those is healthy, to any
-  running far-locked lane whose LANE_DATA_EN bit is 1. NAK flits go to running
-  lanes that the far RX reports locked and healthy, or to any running
-  far-locked lane when none is healthy.
+  running far-locked lane whose LANE_DATA_EN bit is 1. NAK flits go to the
+  same lanes as replays, or to any running far-locked lane when no lane with
+  LANE_DATA_EN 1 is far-locked, so clearing LANE_DATA_EN also stops NAKs on a
+  lane that is about to be removed.
+* Every NAK is placed twice, on two different lanes when two can take it, so
+  that one uncorrectable codeword does not cost a second NAK round.
+* A lane that has stopped running takes no DATA and no NAK again until
+  FAR_LANES has shown it unlocked and then locked. A far RX that has not yet
+  noticed the stop still reports the lane locked, and flits placed on the
+  restarted lane before it relocks would be lost.
 * INIT and STATUS go on every running lane.
 
 Adding and removing a lane
@@ -713,7 +720,7 @@ Control and configuration
    * - 0x034
      - HOLDOFF_PERIOD
      - RW
-     - 512
+     - 256
      - 1 to 2^20-1
      - TX replay holdoff period in cycles, [19:0]
    * - 0x038
@@ -1144,7 +1151,11 @@ numbers that a NAK names and that are still outstanding, plus O alone when
 the ack timeout fires. A replay is the stored flit with the replay flag set,
 so its sequence number, payload and epoch are those of its first
 transmission. Replays are placed ahead of new DATA, on the lanes given under
-Transmit, so a number is never held back for the lane it was lost on.
+Transmit, so a number is never held back for the lane it was lost on. Every
+replay is placed twice, on two different lanes when two can take it, and the
+far RX drops the later copy as a duplicate. One uncorrectable codeword in 200
+per lane then costs a second NAK round for about one loss in 4,000 rather
+than one in 40, and a second round stalls the window for more than a loop.
 
 Every good NAK taken while UP becomes a NAK record (base and bitmap) at the
 tail of a queue of 4 records. A NAK that arrives with the queue full is
@@ -1168,9 +1179,16 @@ period) that rotate every HOLDOFF_PERIOD cycles. Every replay buffer read sets
 the bit of its number, and an ack clears the bits of the numbers it retires,
 so S+1024 never inherits the holdoff of S. A number replayed in this or the
 last holdoff period is skipped by later records, so two NAKs that name a
-replay still in flight cost one replay. HOLDOFF_PERIOD must be less than half
-of NAK_PERIOD, so that the far RX's repeated NAK for a replay that was itself
-lost always finds the holdoff expired.
+replay still in flight cost one replay. Twice HOLDOFF_PERIOD, plus the delay
+from a NAK's arrival to its replay read and the largest lane skew, must stay
+below NAK_PERIOD, so that the far RX's repeated NAK for a replay that was
+itself lost always finds the holdoff expired. The reset values, 256 and 1024,
+meet this with room for a delay and skew of 500 cycles.
+
+An ack clears the holdoff bits of the numbers it retires in the cycle after
+it is taken, and that clear wins over a read setting the same bit in the same
+cycle. A read sets a bit only for a number that is still in [O, N) in that
+cycle, so no retired number keeps a holdoff bit.
 
 The ack timeout fires when O has not changed for ACK_TIMEOUT cycles while N
 differs from O. It replays O alone, ignoring holdoff, and its timer restarts
@@ -1336,6 +1354,10 @@ Requests that meet
        period
    * - Ack covering a number after its record was loaded and before its read
      - the number is skipped, no read is made
+   * - Ack retiring a number in the cycle its replay read sets its holdoff bit
+     - the bit ends clear
+   * - The two copies of one NAK arriving a few cycles apart
+     - the second finds the holdoff bits set and replays nothing more
    * - Ack covering a number whose replay is already queued on a lane
      - the replay is sent, and the far RX drops it as a duplicate
    * - Replay read and new flit write in the same replay buffer bank
