@@ -11,6 +11,14 @@ VFLAGS := --binary --timing --assert -O2 -Wno-fatal --x-initial unique --x-assig
 	-Wno-UNUSEDPARAM -Wno-UNOPTFLAT -CFLAGS -O1 +incdir+rtl/include
 VRUN := +verilator+rand+reset+2
 
+# Every testbench is built with line, branch and user coverage, so the runs of
+# make test also feed make coverage. COVERAGE=0 builds without it.
+COVERAGE ?= 1
+ifeq ($(COVERAGE),1)
+VFLAGS += --coverage-line --coverage-user
+endif
+COV_DIR := $(BUILD)/coverage
+
 # Each area adds its test names to TESTS and its own rules
 TESTS :=
 LINT_BUILDS := rtl/gfl_top.f
@@ -19,7 +27,7 @@ LINT_BUILDS := rtl/gfl_top.f
 -include model/model.mk
 -include syn/synth.mk
 
-.PHONY: all lint test elab model mutants clean $(TESTS)
+.PHONY: all lint test test-runs coverage elab model mutants clean $(TESTS)
 
 all: lint test elab
 
@@ -38,11 +46,26 @@ lint:
 	done
 
 # TEST
-test:
-	@mkdir -p $(BUILD)/results
-	@rm -f $(BUILD)/results/*
+test-runs:
+	@mkdir -p $(BUILD)/results $(COV_DIR)
+	@rm -f $(BUILD)/results/* $(COV_DIR)/*.dat
 	-@$(MAKE) -k -j$(JOBS) --no-print-directory $(TESTS)
+
+test: test-runs
 	@scripts/summary.sh $(BUILD)/results $(TESTS)
+
+# COVERAGE
+# Merges the coverage files of the test runs above and checks the figures
+COV_TARGET ?= 90
+
+coverage: test-runs
+	@rm -f $(COV_DIR)/merged/coverage.dat
+	@mkdir -p $(COV_DIR)/merged
+	@files=$$(ls $(COV_DIR)/*.dat 2>/dev/null); \
+	  if [ -z "$$files" ]; then echo "coverage: no coverage files in $(COV_DIR)"; exit 1; fi; \
+	  verilator_coverage --write $(COV_DIR)/merged/coverage.dat $$files >/dev/null
+	@$(PYTHON) scripts/coverage_report.py --merged $(COV_DIR)/merged/coverage.dat --runs $(COV_DIR) \
+	  --exclusions dv/coverage/exclusions.txt --known dv/known_failures.txt --target $(COV_TARGET) $(TESTS)
 
 # ELABORATION CHECK
 elab:

@@ -30,7 +30,7 @@ number = int(os.environ["LINE"]) - 1
 lines[number] = lines[number].replace(os.environ["OLD"].strip(), os.environ["NEW"].strip(), 1)
 open(path, "w").write("\n".join(lines))
 PY
-  make -C "$copy" --no-print-directory BUILD="$copy/build" JOBS=1 "$test" >"$work/$id.log" 2>&1
+  make -C "$copy" --no-print-directory BUILD="$copy/build" JOBS=1 COVERAGE=0 "$test" >"$work/$id.log" 2>&1
   local result
   result=$(cat "$copy/build/results/$test" 2>/dev/null || echo NORESULT)
   case "$result" in

@@ -3,10 +3,12 @@
 name=$1
 shift
 dir=${BUILD:-build}
-mkdir -p "$dir/results" "$dir/logs"
+mkdir -p "$dir/results" "$dir/logs" "$dir/coverage"
 log="$dir/logs/$name.log"
+coverage="$dir/coverage/$name.dat"
+rm -f "$coverage"
 start=$(date +%s)
-if timeout "${TEST_TIMEOUT:-1500}" "$@" >"$log" 2>&1 && grep -q "^TEST PASSED" "$log" && ! grep -q -E "^(TEST FAILED|%Error|%Fatal|.*Assertion failed)" "$log"; then
+if timeout "${TEST_TIMEOUT:-1500}" "$@" "+verilator+coverage+file+$coverage" >"$log" 2>&1 && grep -q "^TEST PASSED" "$log" && ! grep -q -E "^(TEST FAILED|%Error|%Fatal|.*Assertion failed)" "$log"; then
   result=PASS
 else
   result=FAIL

@@ -193,6 +193,7 @@ class gfl_tb_env;
       sink[id].sample(cycle);
       for (int l = 0; l < 8; l++) lanes[id][l].capture(cycle, vif[id].pma_tx_strobe[l]);
     end
+    gfl_tb_cover::sample_cycle(this);
   endfunction
 
   function void drive();
@@ -245,6 +246,7 @@ class gfl_tb_env;
     foreach (flits[k]) begin
       model[lane.dir].tx_flit(lane, flits[k], cycle);
       cover_slot_type[lane.dir][lane.lane][flits[k].slot][flits[k].ftype]++;
+      gfl_tb_cover::sample_flit(this, lane.dir, lane.lane, flits[k]);
     end
   endfunction
 

@@ -5,7 +5,7 @@ TOP_BUILD := $(BUILD)/tb
 TOP_TB := $(TOP_BUILD)/Vtb_top
 TOP_REF_SOURCES := dv/tb/ref/gfl_ref_pkg.sv dv/tb/ref/gfl_ref_dpi.c
 TOP_CHECKERS := $(sort $(wildcard dv/checkers/*.sv))
-TOP_TB_SOURCES := dv/tb/gfl_tb_if.sv dv/tb/gfl_tb_pkg.sv dv/tb/tb_top.sv
+TOP_TB_SOURCES := dv/tb/gfl_tb_if.sv dv/tb/gfl_tb_pkg.sv dv/tb/gfl_tb_cover_probe.sv dv/tb/tb_top.sv
 TOP_RTL := $(filter-out +%,$(shell cat rtl/gfl_top.f))
 
 TOP_TESTS := \
