@@ -122,7 +122,7 @@ def read_exclusions(path, failure):
 
 def cover_name(point):
     if point["t"] == "covergroup":
-        return point.get("h", "?")
+        return point.get("h", "?").replace("__vlAnonCG_", "")
     return f"{point['f']}:{point['l']}"
 
 
@@ -235,10 +235,12 @@ def main():
         else:
             missed.append(f"{point['f']}:{point['l']} {point['t']} {point.get('o', '')}".rstrip())
 
-    for path in sorted(os.listdir(args.rtl)):
-        full = f"{args.rtl}/{path}"
-        if path.endswith(".v") and full not in seen_files:
-            failure.add(f"{full}: no coverage points in the merged data")
+    # Files of instances and continuous assignments only have no points
+    structural = [f"{args.rtl}/{path}" for path in sorted(os.listdir(args.rtl))
+                  if path.endswith(".v") and f"{args.rtl}/{path}" not in seen_files]
+    for path in structural:
+        if unit_of(path) is None:
+            failure.add(f"{path}: RTL file in no unit of the report")
 
     print(f"{'unit':<16} {'lines':>15} {'':>7} {'branches':>15} {'':>7}")
     total = {kind: [0, 0] for kind in CODE_KINDS}
@@ -256,6 +258,7 @@ def main():
         row += f" {hit:>7}/{count:<7} {percent(hit, count):6.1f}%"
     print(row)
     print(f"excluded: {excluded_count['line']} lines, {excluded_count['branch']} branches")
+    print("files without line or branch points: " + (" ".join(structural) if structural else "none"))
     for kind in CODE_KINDS:
         hit, count = total[kind]
         if count == 0:

@@ -48,9 +48,9 @@ module gfl_tb_cover_replay_probe (
       foreach (replayed_at[n]) replayed_at[n] = -1;
       last_nak_cycle = -1;
     end else begin
-      // Numbers wrapping
-      if (!flush_last && next_last == 12'd4095 && sp_next_seq == 12'd0) points.cg_seq_wrap.sample(0);
-      if (!flush_last && oldest_last == 12'd4095 && rb_oldest == 12'd0) points.cg_seq_wrap.sample(1);
+      // Numbers wrapping, which can step over 0
+      if (!flush_last && sp_next_seq < next_last) points.cg_seq_wrap.sample(0);
+      if (!flush_last && rb_oldest < oldest_last) points.cg_seq_wrap.sample(1);
 
       // Replay causes
       if (offer_last == 2'b00 && rb_rp_valid != 2'b00 && last_nak_cycle >= 0 &&
@@ -121,7 +121,7 @@ module gfl_tb_cover_reseq_probe (
     gfl_tb_cover points;
     points = gfl_tb_cover::get();
     if (rst_n && !lc_flush) begin
-      if (!flush_last && expected_last == 12'd4095 && rs_expected == 12'd0) points.cg_seq_wrap.sample(2);
+      if (!flush_last && rs_expected < expected_last) points.cg_seq_wrap.sample(2);
       if (lc_link_up && rs_entered[rs_expected[9:0]] &&
           ((ex_rs_wr_valid[0] && ex_rs_wr_seq[1:0] == rs_expected[1:0]) ||
            (ex_rs_wr_valid[1] && ex_rs_wr_seq[13:12] == rs_expected[1:0])))

@@ -14,4 +14,5 @@ package gfl_tb_pkg;
   `include "gfl_tb_hooks.svh"
   `include "gfl_tb_tests.svh"
   `include "gfl_tb_tests_selective.svh"
+  `include "gfl_tb_tests_cover.svh"
 endpackage

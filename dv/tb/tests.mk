@@ -37,7 +37,13 @@ TOP_TESTS := \
 	top_init_guard_round_trip \
 	top_reinit_during_init \
 	top_dup_small_window \
-	top_mark_wrap_idle_lane
+	top_mark_wrap_idle_lane \
+	top_cover_config_min \
+	top_cover_w1c \
+	top_cover_bad_markers \
+	top_cover_linkdown \
+	top_cover_init_reorder \
+	top_cover_holdoff_skip
 
 TESTS += $(TOP_TESTS)
 
