@@ -309,8 +309,15 @@ Unit tests
 Cover points
 ------------
 
-Cover points are written as cover properties or covergroups in the checkers
-and the testbench. Each must be hit by at least one test of the suite.
+Each cover point below is a covergroup named cg_ and the point's name
+(cg_tx_tuser and so on) in dv/tb/gfl_tb_cover.svh, with one bin for each event
+the row lists, and slot_type has one bin for each of the 200 lane, slot and
+type cells. The environment samples the client ports and every flit the
+reference lane decoders record. The other points are sampled by probes bound
+to unit ports (dv/tb/gfl_tb_cover_probe.sv), so they see what crosses between
+units and not the state inside them. The cover properties in the checkers are
+counted too. Every bin and every cover property must be hit by at least one
+test of the suite, and make coverage fails otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -426,3 +433,114 @@ directions. The summed lane capacity in flits per cycle is
 C = sum of 5 r / (34 + 1/N) over the lanes, where r is 0.922 for PAM4 and 0.461
 for NRZ and N is MARKER_IVL. Goodput at B's RX client must be at least 98% of
 C in every configuration.
+
+Coverage
+--------
+
+Every testbench is built with Verilator's line and user coverage
+(--coverage-line and --coverage-user), so the runs of make test are also the
+coverage runs and nothing is simulated twice. Each run writes its own data
+file under the build folder. make coverage merges the files with
+verilator_coverage and scripts/coverage_report.py reads the merged file. CI
+runs ``make test coverage`` in one make call, so the tests run once for both.
+make coverage on its own runs the tests first. COVERAGE=0 builds without
+coverage, which the mutant runs use.
+
+Code coverage is counted on the shipped RTL only (rtl/\*.v), never on
+testbench or checker code, and it is merged over instances and testbenches,
+so a line the decoder's unit testbench reaches counts as hit for the block.
+A source line counts once and is hit when a Verilator line point that spans it
+was hit. Branches are Verilator's branch points, the two arms of an if and the
+two results of a conditional operator. Continuous assignments and instances
+carry no line points, so a file that holds only those (gfl_top.v,
+gfl_spray.v, gfl_rx_extract.v, gfl_rx_thermo.v, gfl_crc32.v, gfl_gf_mul.v)
+has no figure of its own, though the conditional operators of any file are
+counted as branches.
+
+The target is 90% of lines and 90% of branches for the block. The figures are
+also printed for each unit, which the report forms from these files:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Unit
+     - Files
+   * - gfl_spray
+     - gfl_spray.v, gfl_spray_\*.v
+   * - gfl_replay
+     - gfl_replay.v
+   * - gfl_fec_enc
+     - gfl_fec_enc.v
+   * - gfl_align
+     - gfl_align.v
+   * - gfl_rs_dec
+     - gfl_rs_dec.v, gfl_rs_\*.v, gfl_gf_mul.v
+   * - gfl_rx_extract
+     - gfl_rx_extract.v, gfl_rx_\*.v
+   * - gfl_reseq
+     - gfl_reseq.v
+   * - gfl_regs
+     - gfl_regs.v
+   * - gfl_link_ctrl
+     - gfl_link_ctrl.v
+   * - gfl_top
+     - gfl_top.v and the wrappers gfl_ram_\*.v, gfl_reset_sync.v, gfl_crc32.v
+
+An RTL file that belongs to no unit fails the report. Every exclusion is a
+line of dv/coverage/exclusions.txt with its reason, and an exclusion that
+matches nothing fails the report too. The report also fails below target,
+when a test of the suite left no data file (unless dv/known_failures.txt
+lists it), when a line of the data does not parse, and when a bin or cover
+property was not hit. It prints every figure and every point it missed, and
+it can list the missed lines and branches (--missed).
+
+Four cover points are formed from unit ports, where the internal event is not
+visible:
+
+* holdoff_skip is a NAK whose every number the probe saw NAKed, and so
+  replayed, less than HOLDOFF_PERIOD cycles before.
+* link_state takes the cause of leaving UP from the soft reset bit or the
+  fields of a bad INIT taken in the four cycles before, and counts it as the
+  link-down timeout when there is neither. An INIT is counted as ignored in a
+  guard when the side neither stored it nor left UP eight cycles later.
+* lock_loss_cause takes the cause from the beat gap, the uncorrectable run
+  and the count sequence the decoder reported just before the loss, and
+  counts bad markers when none of these holds.
+* meet_replay_bank is a replay flit taken and a new flit written in the same
+  bank in one cycle.
+
+Tests for coverage
+~~~~~~~~~~~~~~~~~~
+
+These tests were written to reach points the others left. They are in the
+suite and check what the traffic tests check.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - Test
+     - Setup
+     - Points
+   * - top_cover_config_min
+     - WINDOW 1, LOCK_GOOD, LOSS_BAD and LOSS_UNCORR 0, MARKER_IVL written
+       0 before bring-up, then traffic
+     - register values below their minimum acting as the minimum
+   * - top_cover_w1c
+     - thousands of W1C writes to A's IRQ_STATUS while lane soft resets of
+       B move A's lane lock
+     - meet_w1c
+   * - top_cover_bad_markers
+     - marker bit errors on one lane until the far aligner drops it, then
+       relock and traffic
+     - lock_loss_cause (bad markers)
+   * - top_cover_linkdown
+     - B's TX lanes silent past NOBEAT_TIMEOUT and LINKDOWN_TIMEOUT, then back
+     - link_state (link-down timeout)
+   * - top_cover_init_reorder
+     - INIT_PERIOD 8 and one lane skewed by 48 beats during bring-up
+     - link_state (INIT ignored in the UP guard)
+   * - top_cover_holdoff_skip
+     - NAK_PERIOD 300, HOLDOFF_PERIOD 3000, a flit and its first replay lost
+     - holdoff_skip

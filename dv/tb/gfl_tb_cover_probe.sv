@@ -282,7 +282,7 @@ module gfl_tb_cover_align_probe (
       count_last = dec_cw_count;
       count_known = 1'b1;
       uncorr_run = dec_cw_uncorr ? uncorr_run + 1 : 0;
-      if (uncorr_run >= int'(cfg_loss_uncorr)) run_cycle = cycle;
+      if (uncorr_run > 0 && uncorr_run >= int'(cfg_loss_uncorr)) run_cycle = cycle;
     end
     if (rst_n && al_ev_lock_loss) begin
       if (cycle - last_valid_cycle >= longint'(cfg_nobeat_timeout)) points.cg_lock_loss_cause.sample(2);

@@ -41,7 +41,8 @@ class gfl_cover_tests extends gfl_selective_tests;
       "top_cover_w1c": test_cover_w1c();
       "top_cover_bad_markers": test_cover_bad_markers();
       "top_cover_linkdown": test_cover_linkdown();
-      "top_cover_init_reorder": test_cover_init_reorder();
+      "top_cover_init_reorder": test_cover_init_reorder(8);
+      "top_cover_init_skew": test_cover_init_reorder(32);
       "top_cover_holdoff_skip": test_cover_holdoff_skip();
       default: found = 1'b0;
     endcase
@@ -86,6 +87,7 @@ class gfl_cover_tests extends gfl_selective_tests;
       join
       env.clocks(2000);
     end
+    wait_back_up();
     env.write(0, GFL_REG_IRQ_STATUS, 32'hf);
     env.write(0, GFL_REG_LANE_RST, 32'h04);
     env.clocks(50);
@@ -141,9 +143,9 @@ class gfl_cover_tests extends gfl_selective_tests;
 
   // INITs sent closer together than one lane's skew arrive out of order, so
   // an INIT from before the peer stored our epoch lands in the UP guard.
-  task test_cover_init_reorder();
+  task test_cover_init_reorder(int period);
     env.watchdog_limit = 200000;
-    env.init_period = 8;
+    env.init_period = period;
     for (int d = 0; d < 2; d++) env.lanes[d][6].skew = 48;
     env.bring_up();
     env.clear_counters();

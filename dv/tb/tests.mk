@@ -43,6 +43,7 @@ TOP_TESTS := \
 	top_cover_bad_markers \
 	top_cover_linkdown \
 	top_cover_init_reorder \
+	top_cover_init_skew \
 	top_cover_holdoff_skip
 
 TESTS += $(TOP_TESTS)
