@@ -1,4 +1,4 @@
-// Replay buffer: flit store, ack retirement and go-back replay
+// Replay buffer: flit store, ack retirement and selective replay
 module gfl_replay (
     clk,
     rst_n,
@@ -51,19 +51,18 @@ module gfl_replay (
   output wire rb_ev_ack_timeout;
   output wire rb_ev_ack_err;
 
-  // Two offers, two reads in flight and two reads issued in the same cycle,
-  // which lets replays stream at two per cycle without looking at ready.
-  localparam integer OUT_DEPTH = 6;
-  localparam integer OUT_PTR_W = 3;
-  localparam [OUT_PTR_W:0] OUT_WRAP = 4'd6;
-  localparam [OUT_PTR_W-1:0] OUT_LAST = 3'd5;
-  localparam integer NAK_GROUP_LSB = 5;  // base[9:5] picks a group of 32 numbers
-  localparam integer NAK_GROUP_W = GFL_WIN_IDX_W - NAK_GROUP_LSB;
+  // Two offers, one read in flight and one read issued, so replays stream at
+  // one per cycle without looking at ready.
+  localparam integer OUT_DEPTH = 4;
+  localparam integer OUT_PTR_W = 2;
+  localparam [OUT_PTR_W:0] OUT_FULL = 3'd4;
+  localparam [OUT_PTR_W:0] OUT_NONE = 3'd0;
+  localparam [OUT_PTR_W:0] OUT_ONE = 3'd1;
+  localparam [OUT_PTR_W:0] OUT_TWO = 3'd2;
+  localparam [OUT_PTR_W-1:0] PTR_ONE = 2'd1;
   localparam [GFL_SEQ_W-1:0] SEQ_ZERO = {GFL_SEQ_W{1'b0}};
   localparam [GFL_SEQ_W-1:0] SEQ_ONE = {{(GFL_SEQ_W - 1) {1'b0}}, 1'b1};
-  localparam [GFL_SEQ_W-1:0] SEQ_TWO = {{(GFL_SEQ_W - 2) {1'b0}}, 2'd2};
   localparam [GFL_SEQ_W-1:0] SEQ_HALF = 12'd2048;
-  localparam [GFL_SEQ_W-1:0] MAP_SPAN = 12'd512;  // numbers in one NAK map
   localparam [GFL_WINDOW_MAX-1:0] INDEX_NONE = {GFL_WINDOW_MAX{1'b0}};
   localparam [GFL_WINDOW_MAX-1:0] INDEX_ONE = {{(GFL_WINDOW_MAX - 1) {1'b0}}, 1'b1};
   localparam [GFL_TIMER_W:0] TIMER_STEP = {{GFL_TIMER_W{1'b0}}, 1'b1};
@@ -96,45 +95,6 @@ module gfl_replay (
       end else begin
         index_range = upper | lower;
       end
-    end
-  endfunction
-
-  function automatic [GFL_NAK_MAP_W-1:0] map_below;
-    input [GFL_SEQ_W-1:0] limit;
-    integer i;
-    begin
-      for (i = 0; i < GFL_NAK_MAP_W; i = i + 1) begin
-        map_below[i] = (i[GFL_SEQ_W-1:0] < limit);
-      end
-    end
-  endfunction
-
-  // Holdoff bits in NAK map order, bit i for index base + i
-  function automatic [GFL_NAK_MAP_W-1:0] held_in_map;
-    input [GFL_WINDOW_MAX-1:0] held;
-    input [NAK_GROUP_W-1:0] group;
-    reg [NAK_GROUP_W-1:0] source;
-    reg [GFL_WIN_IDX_W-1:0] first;
-    integer g;
-    begin
-      for (g = 0; g < GFL_NAK_MAP_W / GFL_NAK_ALIGN; g = g + 1) begin
-        source = group + g[NAK_GROUP_W-1:0];
-        first = {source, {NAK_GROUP_LSB{1'b0}}};
-        held_in_map[g*GFL_NAK_ALIGN+:GFL_NAK_ALIGN] = held[first+:GFL_NAK_ALIGN];
-      end
-    end
-  endfunction
-
-  function automatic [OUT_PTR_W-1:0] out_step;
-    input [OUT_PTR_W-1:0] pointer;
-    input [1:0] count;
-    reg [OUT_PTR_W:0] sum;
-    begin
-      sum = {1'b0, pointer} + {2'b00, count};
-      if (sum >= OUT_WRAP) begin
-        sum = sum - OUT_WRAP;
-      end
-      out_step = sum[OUT_PTR_W-1:0];
     end
   endfunction
 
@@ -182,18 +142,14 @@ module gfl_replay (
 
   // STATE
   reg [GFL_SEQ_W-1:0] oldest_q;  // O
-  reg goback_q;
-  reg [GFL_SEQ_W-1:0] replay_q;  // next number to read
   reg [GFL_WINDOW_MAX-1:0] hold_now_q;  // replayed this holdoff period
   reg [GFL_WINDOW_MAX-1:0] hold_last_q;  // replayed last holdoff period
   reg [GFL_TIMER_W-1:0] hold_timer_q;
   reg [GFL_TIMER_W-1:0] ack_timer_q;
+  reg timeout_req_q;  // O waits for its read
   reg clear_valid_q;
   reg [GFL_WIN_IDX_W-1:0] clear_from_q;
   reg clear_full_q;
-  reg nak_valid_q;
-  reg [GFL_SEQ_W-1:0] nak_base_q;
-  reg [GFL_NAK_MAP_W-1:0] nak_map_q;
   reg ev_nak_drop_q;
   reg ev_ack_timeout_q;
   reg ev_ack_err_q;
@@ -254,112 +210,87 @@ module gfl_replay (
 
   assign rb_oldest = oldest_q;
 
-  // NAK RECORDS
-  // The map is judged a cycle after it arrives, against an O that includes
-  // the acks of its own cycle, so the ack is applied first.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      nak_valid_q <= 1'b0;
-    end else begin
-      nak_valid_q <= ex_nak_rx_valid && !lc_flush;
-    end
-  end
-
-  // Bases are multiples of 32 by the NAK format, so base[4:0] is not looked at
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [GFL_SEQ_W-1:0] nak_base_in = ex_nak_rx_base;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always @(posedge clk) begin
-    if (ex_nak_rx_valid) begin
-      nak_base_q <= {nak_base_in[GFL_SEQ_W-1:NAK_GROUP_LSB], {NAK_GROUP_LSB{1'b0}}};
-      nak_map_q  <= ex_nak_rx_map;
-    end
-  end
-
-  // Map bit i reports number base + i. Either O lies inside the map, behind
-  // bits past base, or the map starts ahead of O inside the window.
-  wire [GFL_SEQ_W-1:0] nak_behind = oldest_q - nak_base_q;
-  wire [GFL_SEQ_W-1:0] nak_ahead = nak_base_q - oldest_q;
-  wire nak_covers_oldest = nak_behind < MAP_SPAN;
-  wire nak_inside = nak_ahead < span;
-  wire [GFL_SEQ_W-1:0] nak_live_from = nak_covers_oldest ? nak_behind : SEQ_ZERO;
-  wire [GFL_SEQ_W-1:0] nak_live_to = nak_covers_oldest ? nak_behind + span :
-      (nak_inside ? span - nak_ahead : SEQ_ZERO);
-  wire [GFL_NAK_MAP_W-1:0] nak_live = map_below(nak_live_to) & ~map_below(nak_live_from);
-
-  wire [GFL_NAK_MAP_W-1:0] nak_held = held_in_map(
-      hold_now_q | hold_last_q, nak_base_q[GFL_WIN_IDX_W-1:NAK_GROUP_LSB]
-  );
-  wire [GFL_NAK_MAP_W-1:0] nak_wanted = nak_map_q & nak_live;
-  wire nak_start = nak_valid_q && !lc_flush && |(nak_wanted & ~nak_held);
-
   // ACK TIMEOUT
-  // The timer is held while a go-back runs, so the go-back is never restarted
-  // by a timeout that its own replays have not had time to answer.
+  // The request waits while its bank is written or the output queue is full,
+  // and is dropped once an ack moves O, since the timer restarts then.
   wire idle = (span == SEQ_ZERO);
   wire [GFL_TIMER_W:0] ack_timer_next = {1'b0, ack_timer_q} + TIMER_STEP;
-  wire ack_timer_hold = lc_flush || ack_taken || idle || goback_q;
+  wire ack_timer_hold = lc_flush || ack_taken || idle;
   wire timeout = !ack_timer_hold && (ack_timer_next >= {1'b0, cfg_ack_timeout});
-  wire start = nak_start || timeout;
+  wire timeout_want = timeout_req_q && !ack_taken && !idle && !lc_flush;
+  wire timeout_issue;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ack_timer_q <= {GFL_TIMER_W{1'b0}};
-    end else if (ack_timer_hold || start) begin
+    end else if (ack_timer_hold || timeout) begin
       ack_timer_q <= {GFL_TIMER_W{1'b0}};
     end else begin
       ack_timer_q <= ack_timer_next[GFL_TIMER_W-1:0];
     end
   end
 
-  // REPLAY READS
-  // The read pointer is taken as O whenever an ack has passed it, so no
-  // number below O is read. A bank written this cycle is not read.
-  wire [GFL_BANKS-1:0] write_busy;
-
-  wire [GFL_SEQ_W-1:0] replay_off = replay_q - oldest_q;
-  wire replay_live = replay_off < span;
-  wire [GFL_SEQ_W-1:0] first_seq = replay_live ? replay_q : oldest_q;
-  wire [GFL_WIN_IDX_W-1:0] second_slot = first_seq[GFL_WIN_IDX_W-1:0] + 1'b1;
-  wire [GFL_BANK_W-1:0] first_bank = first_seq[GFL_BANK_W-1:0];
-  wire [GFL_BANK_W-1:0] second_bank = second_slot[GFL_BANK_W-1:0];
-  wire has_first = replay_live || !idle;
-  wire has_second = replay_live ? (replay_off + SEQ_ONE != span) : (span > SEQ_ONE);
-  wire last_second = replay_live ? (replay_off + SEQ_TWO == span) : (span == SEQ_TWO);
-
-  reg [OUT_PTR_W-1:0] out_count_q;  // entries holding data or awaiting a read
-  wire room_one = out_count_q != OUT_LAST + 1'b1;
-  wire room_two = out_count_q < OUT_LAST;
-
-  wire issue0 = goback_q && !lc_flush && has_first && room_one && !write_busy[first_bank];
-  wire issue1 = issue0 && has_second && room_two && !write_busy[second_bank];
-  wire [1:0] issue_count = {1'b0, issue0} + {1'b0, issue1};
-  wire goback_done = !has_first || (issue0 && (!has_second || (issue1 && last_second)));
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      goback_q <= 1'b0;
-      replay_q <= SEQ_ZERO;
-    end else if (lc_flush) begin
-      goback_q <= 1'b0;
-      replay_q <= SEQ_ZERO;
-    end else if (start) begin
-      goback_q <= 1'b1;
-      replay_q <= oldest_q;
-    end else if (goback_q) begin
-      goback_q <= !goback_done;
-      replay_q <= first_seq + {{(GFL_SEQ_W - 2) {1'b0}}, issue_count};
+      timeout_req_q <= 1'b0;
+    end else begin
+      timeout_req_q <= timeout || (timeout_want && !timeout_issue);
     end
   end
+
+  // NAK RECORDS AND SCAN
+  wire [GFL_WINDOW_MAX-1:0] held = hold_now_q | hold_last_q;
+  wire cand_valid;
+  wire [GFL_SEQ_W-1:0] cand_seq;
+  wire cand_done;
+  wire nak_drop;
+
+  gfl_replay_nak u_nak (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .lc_flush       (lc_flush),
+      .ex_nak_rx_valid(ex_nak_rx_valid),
+      .ex_nak_rx_base (ex_nak_rx_base),
+      .ex_nak_rx_map  (ex_nak_rx_map),
+      .rb_oldest      (oldest_q),
+      .sp_next_seq    (sp_next_seq),
+      .rb_held        (held),
+      .rb_cand_done   (cand_done),
+      .rb_cand_valid  (cand_valid),
+      .rb_cand_seq    (cand_seq),
+      .rb_nak_drop    (nak_drop)
+  );
+
+  // ISSUE
+  // The candidate is judged against O after this cycle's acks. Each taken
+  // ack is compared with the candidate directly, beside the O compare, so the
+  // check does not wait for the new O.
+  wire [GFL_SEQ_W-1:0] cand_off = cand_seq - oldest_q;
+  wire [GFL_SEQ_W-1:0] reach0 = ack0 - oldest_q;
+  wire [GFL_SEQ_W-1:0] reach1 = ack1 - oldest_q;
+  wire cand_acked0 = ack_take0 && (cand_off <= reach0);
+  wire cand_acked1 = ack_valid1 && take1_alone && (cand_off <= reach1);
+  wire cand_live = (cand_off < span) && !cand_acked0 && !cand_acked1;
+  wire cand_held = held[cand_seq[GFL_WIN_IDX_W-1:0]];
+  wire cand_ok = cand_valid && cand_live && !cand_held && !lc_flush;
+
+  wire [GFL_BANKS-1:0] write_busy;
+  reg [OUT_PTR_W:0] out_count_q;  // entries holding data or awaiting a read
+  wire out_room = out_count_q != OUT_FULL;
+
+  wire [GFL_SEQ_W-1:0] read_seq = timeout_want ? oldest_q : cand_seq;
+  wire [GFL_BANK_W-1:0] read_bank = read_seq[GFL_BANK_W-1:0];
+  wire read_free = out_room && !write_busy[read_bank];
+  assign timeout_issue = timeout_want && read_free;
+  wire cand_issue = cand_ok && !timeout_want && read_free;
+  wire issue = timeout_issue || cand_issue;
+  assign cand_done = cand_valid && (!cand_ok || cand_issue);
 
   // HOLDOFF
   // An ack clears the numbers it retires a cycle later, from the old O up to
   // the new one, before any of them can come back as S+1024.
-  wire [GFL_WIN_IDX_W-1:0] first_slot = first_seq[GFL_WIN_IDX_W-1:0];
-  wire [GFL_WINDOW_MAX-1:0] hold_set0 = issue0 ? INDEX_ONE << first_slot : INDEX_NONE;
-  wire [GFL_WINDOW_MAX-1:0] hold_set1 = issue1 ? INDEX_ONE << second_slot : INDEX_NONE;
-  wire [GFL_WINDOW_MAX-1:0] hold_set = hold_set0 | hold_set1;
+  wire [GFL_WIN_IDX_W-1:0] read_slot = read_seq[GFL_WIN_IDX_W-1:0];
+  wire [GFL_WINDOW_MAX-1:0] hold_set = issue ? INDEX_ONE << read_slot : INDEX_NONE;
   wire [GFL_WIN_IDX_W-1:0] oldest_slot = oldest_q[GFL_WIN_IDX_W-1:0];
   wire [GFL_WINDOW_MAX-1:0] retired_range = index_range(clear_from_q, oldest_slot, clear_full_q);
   wire [GFL_WINDOW_MAX-1:0] hold_clear = clear_valid_q ? retired_range : INDEX_NONE;
@@ -402,12 +333,9 @@ module gfl_replay (
       localparam [GFL_BANK_W-1:0] BANK = bank;
       wire write0 = sp_rb_wr_valid[0] && (wr_seq0[GFL_BANK_W-1:0] == BANK);
       wire write1 = sp_rb_wr_valid[1] && (wr_seq1[GFL_BANK_W-1:0] == BANK);
-      wire read0 = issue0 && (first_bank == BANK);
-      wire read1 = issue1 && (second_bank == BANK);
-      wire [GFL_BANK_ADDR_W-1:0] read_slot = read0 ? first_seq[GFL_WIN_IDX_W-1:GFL_BANK_W] :
-          second_slot[GFL_WIN_IDX_W-1:GFL_BANK_W];
+      wire read = issue && (read_bank == BANK);
       wire [GFL_BANK_ADDR_W-1:0] slot = write1 ? wr_seq1[GFL_WIN_IDX_W-1:GFL_BANK_W] :
-          (write0 ? wr_seq0[GFL_WIN_IDX_W-1:GFL_BANK_W] : read_slot);
+          (write0 ? wr_seq0[GFL_WIN_IDX_W-1:GFL_BANK_W] : read_slot[GFL_WIN_IDX_W-1:GFL_BANK_W]);
 
       assign write_busy[bank] = write0 || write1;
 
@@ -417,7 +345,7 @@ module gfl_replay (
           .ADDR_W(GFL_BANK_ADDR_W)
       ) u_ram (
           .clk  (clk),
-          .en   (write0 || write1 || read0 || read1),
+          .en   (write0 || write1 || read),
           .we   (write0 || write1),
           .addr (slot),
           .wdata(write1 ? wr_flit1 : wr_flit0),
@@ -427,62 +355,52 @@ module gfl_replay (
   endgenerate
 
   // READS IN FLIGHT
-  reg [1:0] read_valid_q;
-  reg [GFL_BANK_W-1:0] read_bank_q;
+  reg read_valid_q;
   reg [GFL_SEQ_W-1:0] read_seq_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_valid_q <= 2'b00;
+      read_valid_q <= 1'b0;
     end else if (lc_flush) begin
-      read_valid_q <= 2'b00;
+      read_valid_q <= 1'b0;
     end else begin
-      read_valid_q <= {issue1, issue0};
+      read_valid_q <= issue;
     end
   end
 
   always @(posedge clk) begin
-    if (issue0) begin
-      read_bank_q <= first_bank;
-      read_seq_q  <= first_seq;
+    if (issue) begin
+      read_seq_q <= read_seq;
     end
   end
 
-  wire [GFL_BANK_W-1:0] land_bank1 = read_bank_q + 1'b1;
-  wire [GFL_FLIT_W-1:0] land_flit0 = bank_flit(bank_rdata, read_bank_q);
-  wire [GFL_FLIT_W-1:0] land_flit1 = bank_flit(bank_rdata, land_bank1);
-  wire [GFL_SEQ_W-1:0] land_seq1 = read_seq_q + SEQ_ONE;
-  wire [1:0] land_count = {1'b0, read_valid_q[0]} + {1'b0, read_valid_q[1]};
+  wire [GFL_FLIT_W-1:0] land_flit = bank_flit(bank_rdata, read_seq_q[GFL_BANK_W-1:0]);
 
   // OUTPUT QUEUE
   reg [OUT_DEPTH*GFL_FLIT_W-1:0] out_flit_q;
   reg [OUT_DEPTH*GFL_SEQ_W-1:0] out_seq_q;
   reg [OUT_PTR_W-1:0] out_head_q;
   reg [OUT_PTR_W-1:0] out_tail_q;
-  reg [OUT_PTR_W-1:0] out_full_q;  // entries holding data
+  reg [OUT_PTR_W:0] out_full_q;  // entries holding data
   reg [1:0] offer_q;
 
-  wire [OUT_PTR_W-1:0] out_head1 = out_step(out_head_q, 2'd1);
-  wire [OUT_PTR_W-1:0] out_tail1 = out_step(out_tail_q, 2'd1);
+  wire [OUT_PTR_W-1:0] out_head1 = out_head_q + PTR_ONE;
   wire pop0 = offer_q[0] && sp_rb_rp_ready[0];
   wire pop1 = pop0 && offer_q[1] && sp_rb_rp_ready[1];
-  wire [1:0] take_count = {1'b0, pop0} + {1'b0, pop1};
-  wire [OUT_PTR_W-1:0] out_full_d = out_full_q + {1'b0, land_count} - {1'b0, take_count};
+  wire [OUT_PTR_W:0] take_count = pop1 ? OUT_TWO : (pop0 ? OUT_ONE : OUT_NONE);
+  wire [OUT_PTR_W:0] land_count = read_valid_q ? OUT_ONE : OUT_NONE;
+  wire [OUT_PTR_W:0] issue_count = issue ? OUT_ONE : OUT_NONE;
+  wire [OUT_PTR_W:0] out_full_d = out_full_q + land_count - take_count;
 
   genvar entry;
   generate
     for (entry = 0; entry < OUT_DEPTH; entry = entry + 1) begin : g_out
       localparam [OUT_PTR_W-1:0] INDEX = entry;
-      wire load0 = read_valid_q[0] && (out_tail_q == INDEX);
-      wire load1 = read_valid_q[1] && (out_tail1 == INDEX);
 
       always @(posedge clk) begin
-        if (load0) begin
-          out_flit_q[entry*GFL_FLIT_W+:GFL_FLIT_W] <= land_flit0;
+        if (read_valid_q && (out_tail_q == INDEX)) begin
+          out_flit_q[entry*GFL_FLIT_W+:GFL_FLIT_W] <= land_flit;
           out_seq_q[entry*GFL_SEQ_W+:GFL_SEQ_W]    <= read_seq_q;
-        end else if (load1) begin
-          out_flit_q[entry*GFL_FLIT_W+:GFL_FLIT_W] <= land_flit1;
-          out_seq_q[entry*GFL_SEQ_W+:GFL_SEQ_W]    <= land_seq1;
         end
       end
     end
@@ -492,21 +410,21 @@ module gfl_replay (
     if (!rst_n) begin
       out_head_q  <= {OUT_PTR_W{1'b0}};
       out_tail_q  <= {OUT_PTR_W{1'b0}};
-      out_full_q  <= {OUT_PTR_W{1'b0}};
-      out_count_q <= {OUT_PTR_W{1'b0}};
+      out_full_q  <= OUT_NONE;
+      out_count_q <= OUT_NONE;
       offer_q     <= 2'b00;
     end else if (lc_flush) begin
       out_head_q  <= {OUT_PTR_W{1'b0}};
       out_tail_q  <= {OUT_PTR_W{1'b0}};
-      out_full_q  <= {OUT_PTR_W{1'b0}};
-      out_count_q <= {OUT_PTR_W{1'b0}};
+      out_full_q  <= OUT_NONE;
+      out_count_q <= OUT_NONE;
       offer_q     <= 2'b00;
     end else begin
-      out_head_q  <= out_step(out_head_q, take_count);
-      out_tail_q  <= out_step(out_tail_q, land_count);
+      out_head_q  <= out_head_q + take_count[OUT_PTR_W-1:0];
+      out_tail_q  <= read_valid_q ? out_tail_q + PTR_ONE : out_tail_q;
       out_full_q  <= out_full_d;
-      out_count_q <= out_count_q + {1'b0, issue_count} - {1'b0, take_count};
-      offer_q     <= {out_full_d > 3'd1, out_full_d != 3'd0};
+      out_count_q <= out_count_q + issue_count - take_count;
+      offer_q     <= {out_full_d > OUT_ONE, out_full_d != OUT_NONE};
     end
   end
 
@@ -521,7 +439,7 @@ module gfl_replay (
       ev_ack_timeout_q <= 1'b0;
       ev_ack_err_q     <= 1'b0;
     end else begin
-      ev_nak_drop_q    <= 1'b0;
+      ev_nak_drop_q    <= nak_drop;
       ev_ack_timeout_q <= timeout;
       ev_ack_err_q     <= ack_err0 || ack_err1;
     end

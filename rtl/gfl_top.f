@@ -10,6 +10,7 @@ rtl/gfl_spray_dispatch.v
 rtl/gfl_spray_ctrl.v
 rtl/gfl_spray_lane.v
 rtl/gfl_spray.v
+rtl/gfl_replay_nak.v
 rtl/gfl_replay.v
 rtl/gfl_fec_enc.v
 rtl/gfl_align.v

@@ -1,8 +1,9 @@
-// Replay buffer retirement, window, read order and stored data invariants
+// Replay buffer retirement, window, replay read and stored data invariants
 module gfl_replay_checker (
     input wire          clk,
     input wire          rst_n,
     input wire          lc_flush,
+    input wire [  19:0] cfg_holdoff_period,
     input wire [   1:0] sp_rb_wr_valid,
     input wire [  23:0] sp_rb_wr_seq,
     input wire [2047:0] sp_rb_wr_flit,
@@ -15,23 +16,22 @@ module gfl_replay_checker (
     input wire [   1:0] sp_rb_rp_ready,
     input wire [  23:0] rb_rp_seq,
     input wire [2047:0] rb_rp_flit,
-    input wire          rb_ev_goback,
+    input wire          rb_ev_nak_drop,
     input wire          rb_ev_ack_timeout,
     input wire          rb_ev_ack_err,
-    input wire          issue0,
-    input wire          issue1,
-    input wire [  11:0] first_seq,
-    input wire [   1:0] read_valid_q,
-    input wire [1023:0] land_flit0,
-    input wire [1023:0] land_flit1,
-    input wire          goback_q,
-    input wire          start,
-    input wire          nak_start,
-    input wire          nak_valid_q,
-    input wire [ 511:0] nak_wanted,
+    input wire          nak_drop,
+    input wire          issue,
+    input wire          timeout_issue,
+    input wire          cand_issue,
+    input wire [  11:0] read_seq,
+    input wire          read_valid_q,
+    input wire [1023:0] land_flit,
     input wire          timeout,
+    input wire          timeout_want,
+    input wire          timeout_req_q,
+    input wire          cand_valid,
+    input wire          cand_held,
     input wire [   3:0] write_busy,
-    input wire          has_first,
     input wire [1023:0] hold_now_q,
     input wire [1023:0] hold_last_q
 );
@@ -40,8 +40,6 @@ module gfl_replay_checker (
   wire [11:0] wr_seq1 = sp_rb_wr_seq[23:12];
   wire [11:0] ack0 = ex_peer_ack[11:0];
   wire [11:0] ack1 = ex_peer_ack[23:12];
-  wire [11:0] span = sp_next_seq - rb_oldest;
-  wire [11:0] second_seq = first_seq + 12'd1;
 
   // WINDOW
   // The window may count the ack of the same cycle, so both checks use the
@@ -89,42 +87,86 @@ module gfl_replay_checker (
   else $error("O moved from %0d to %0d without an ack in [O, N-1]", oldest_q, rb_oldest);
 
   // REPLAY READS
-  // Reads run in order from O. A read is never below O and never past N-1,
-  // and it follows the previous read unless the go-back restarted or an ack
-  // moved O past the read pointer, in which case it reads O.
-  logic        read_seen_q;
-  logic [11:0] read_next_q;
+  // Every read lies in [O, N) of its own cycle, O taken after that cycle's
+  // acks, and never in a bank the sprayer writes in the same cycle.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue |-> !lc_flush && 12'(read_seq - oldest_d) < span_after)
+  else $error("replay read of %0d outside [O, N), O %0d N %0d", read_seq, oldest_d, sp_next_seq);
+
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> !write_busy[read_seq[1:0]])
+  else $error("replay read of %0d in a bank written in the same cycle", read_seq);
+
+  assert property (@(posedge clk) disable iff (!rst_n || lc_flush)
+      timeout_issue |-> read_seq == rb_oldest && !cand_issue)
+  else $error("ack timeout read of %0d, O %0d", read_seq, rb_oldest);
+
+  assert property (@(posedge clk) disable iff (!rst_n || lc_flush)
+      timeout_want && cand_valid |-> !cand_issue)
+  else $error("NAK record read ahead of the ack timeout request");
+
+  // ACK TIMEOUT
+  assert property (@(posedge clk) disable iff (!rst_n) timeout |=> rb_ev_ack_timeout && timeout_req_q)
+  else $error("ack timeout not counted or not requested");
+
+  assert property (@(posedge clk) disable iff (!rst_n) timeout |-> sp_next_seq != rb_oldest)
+  else $error("ack timeout with nothing outstanding");
+
+  // HOLDOFF
+  // A number read for a NAK record is not read again for a NAK record within
+  // one holdoff period of its last read. The checker keeps its own read
+  // history, so this does not lean on the holdoff vectors.
+  logic          [1023:0] history_valid;
+  logic          [  11:0] history_seq    [1024];
+  longint unsigned        history_cycle  [1024];
+  logic          [  19:0] history_period [1024];
+  longint unsigned        cycle;
+  logic                   repeat_early;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_seen_q <= 1'b0;
-      read_next_q <= 12'd0;
-    end else if (lc_flush) begin
-      read_seen_q <= 1'b0;
-    end else if (issue0) begin
-      read_seen_q <= 1'b1;
-      read_next_q <= issue1 ? first_seq + 12'd2 : first_seq + 12'd1;
+      cycle <= 0;
+    end else begin
+      cycle <= cycle + 1;
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n || lc_flush)
-      issue0 |-> 12'(first_seq - rb_oldest) < span)
-  else $error("replay read of %0d outside [O, N), O %0d N %0d", first_seq, rb_oldest, sp_next_seq);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      history_valid <= '0;
+    end else if (lc_flush) begin
+      history_valid <= '0;
+    end else if (issue) begin
+      history_valid[read_seq[9:0]] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      history_seq[read_seq[9:0]]    <= read_seq;
+      history_cycle[read_seq[9:0]]  <= cycle;
+      history_period[read_seq[9:0]] <= cfg_holdoff_period;
+    end
+  end
+
+  always_comb begin
+    logic [19:0] period;
+    period = history_period[read_seq[9:0]];
+    if (cfg_holdoff_period < period) begin
+      period = cfg_holdoff_period;
+    end
+    repeat_early = history_valid[read_seq[9:0]] && history_seq[read_seq[9:0]] == read_seq &&
+        cycle - history_cycle[read_seq[9:0]] < longint'(period);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || lc_flush) cand_issue |-> !repeat_early)
+  else $error("replay read of %0d again within its holdoff period", read_seq);
+
+  assert property (@(posedge clk) disable iff (!rst_n || lc_flush) cand_issue |-> !cand_held)
+  else $error("replay read of %0d with its holdoff bit set", read_seq);
 
   assert property (@(posedge clk) disable iff (!rst_n || lc_flush)
-      issue1 |-> 12'(second_seq - rb_oldest) < span)
-  else $error("replay read of %0d outside [O, N)", second_seq);
-
-  assert property (@(posedge clk) disable iff (!rst_n || lc_flush)
-      issue0 && read_seen_q |-> first_seq == read_next_q || first_seq == rb_oldest)
-  else $error("replay read of %0d out of order, expected %0d or O", first_seq, read_next_q);
-
-  assert property (@(posedge clk) disable iff (!rst_n) issue0 |-> !write_busy[first_seq[1:0]])
-  else $error("replay read in a bank written in the same cycle");
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      issue1 |-> issue0 && !write_busy[second_seq[1:0]])
-  else $error("second replay read without the first or in a written bank");
+      issue |=> hold_now_q[$past(read_seq[9:0])])
+  else $error("replay read did not set its holdoff bit");
 
   // STORED DATA
   // A shadow of what was written at each slot in this session gives the data
@@ -132,9 +174,9 @@ module gfl_replay_checker (
   logic [1023:0] shadow_valid;
   logic [  11:0] shadow_seq   [1024];
   logic [  31:0] shadow_crc   [1024];
-  logic [  11:0] expect_seq   [   2];
-  logic [  31:0] expect_crc   [   2];
-  logic [   1:0] expect_known;
+  logic [  11:0] expect_seq;
+  logic [  31:0] expect_crc;
+  logic          expect_known;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -160,29 +202,17 @@ module gfl_replay_checker (
       shadow_seq[wr_seq1[9:0]] <= wr_seq1;
       shadow_crc[wr_seq1[9:0]] <= sp_rb_wr_flit[2047:2016];
     end
-    expect_seq[0]   <= first_seq;
-    expect_seq[1]   <= second_seq;
-    expect_crc[0]   <= shadow_crc[first_seq[9:0]];
-    expect_crc[1]   <= shadow_crc[second_seq[9:0]];
-    expect_known[0] <= shadow_valid[first_seq[9:0]] && shadow_seq[first_seq[9:0]] == first_seq;
-    expect_known[1] <= shadow_valid[second_seq[9:0]] && shadow_seq[second_seq[9:0]] == second_seq;
+    expect_seq   <= read_seq;
+    expect_crc   <= shadow_crc[read_seq[9:0]];
+    expect_known <= shadow_valid[read_seq[9:0]] && shadow_seq[read_seq[9:0]] == read_seq;
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n || lc_flush) issue0 |=> expect_known[0])
-  else $error("replay read of %0d, which was not written at its number", expect_seq[0]);
-
-  assert property (@(posedge clk) disable iff (!rst_n || lc_flush) issue1 |=> expect_known[1])
-  else $error("replay read of %0d, which was not written at its number", expect_seq[1]);
+  assert property (@(posedge clk) disable iff (!rst_n || lc_flush) issue |=> expect_known)
+  else $error("replay read of %0d, which was not written at its number", expect_seq);
 
   assert property (@(posedge clk) disable iff (!rst_n || lc_flush)
-      read_valid_q[0] |->
-      land_flit0[11:0] == expect_seq[0] && land_flit0[1023:992] == expect_crc[0])
-  else $error("replay read of %0d returned another flit", expect_seq[0]);
-
-  assert property (@(posedge clk) disable iff (!rst_n || lc_flush)
-      read_valid_q[1] |->
-      land_flit1[11:0] == expect_seq[1] && land_flit1[1023:992] == expect_crc[1])
-  else $error("replay read of %0d returned another flit", expect_seq[1]);
+      read_valid_q |-> land_flit[11:0] == expect_seq && land_flit[1023:992] == expect_crc)
+  else $error("replay read of %0d returned another flit", expect_seq);
 
   // OFFERS
   logic          offer_q;
@@ -200,12 +230,11 @@ module gfl_replay_checker (
   assert property (@(posedge clk) disable iff (!rst_n) rb_rp_valid[1] |-> rb_rp_valid[0])
   else $error("replay port 1 valid without port 0");
 
-  // Offers leave in the order the reads were issued. Port 1 follows port 0
-  // by one except where a restarted go-back meets the reads before it.
+  // Offers leave in the order the reads were issued
   logic [11:0] landed[$];
   logic [11:0] landed_head;
   logic [11:0] landed_next;
-  logic [1:0] landed_count;
+  logic [ 1:0] landed_count;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -219,11 +248,8 @@ module gfl_replay_checker (
           void'(landed.pop_front());
         end
       end
-      if (read_valid_q[0]) begin
-        landed.push_back(expect_seq[0]);
-      end
-      if (read_valid_q[1]) begin
-        landed.push_back(expect_seq[1]);
+      if (read_valid_q) begin
+        landed.push_back(expect_seq);
       end
     end
   end
@@ -255,35 +281,29 @@ module gfl_replay_checker (
       rb_rp_flit[1023:0] == offer_flit_q)
   else $error("replay offer of %0d withdrawn or changed before it was taken", offer_seq_q);
 
-  // GO-BACK
+  // FLUSH AND EVENTS
   assert property (@(posedge clk) disable iff (!rst_n)
-      lc_flush |=> !goback_q && rb_rp_valid == 2'b00)
-  else $error("go-back or replay offer survived a flush");
+      lc_flush |=> rb_rp_valid == 2'b00 && !read_valid_q && !cand_valid && !timeout_req_q &&
+      hold_now_q == '0 && hold_last_q == '0)
+  else $error("replay state survived a flush");
 
-  assert property (@(posedge clk) disable iff (!rst_n) start |=> rb_ev_goback)
-  else $error("go-back start not counted");
+  assert property (@(posedge clk) disable iff (!rst_n) nak_drop |=> rb_ev_nak_drop)
+  else $error("dropped NAK record not counted");
 
-  assert property (@(posedge clk) disable iff (!rst_n) timeout |=> rb_ev_ack_timeout && goback_q)
-  else $error("ack timeout did not start a go-back");
-
-  assert property (@(posedge clk) disable iff (!rst_n) timeout |-> !goback_q)
-  else $error("ack timeout while a go-back runs");
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      goback_q && !has_first && !start |=> !goback_q)
-  else $error("go-back kept running with nothing outstanding");
+  assert property (@(posedge clk) disable iff (!rst_n) rb_ev_nak_drop |-> $past(nak_drop))
+  else $error("NAK drop counted without a drop");
 
   // COVER POINTS
-  cover property (@(posedge clk) disable iff (!rst_n) nak_start && !goback_q);
-  cover property (@(posedge clk) disable iff (!rst_n) nak_start && goback_q);
   cover property (@(posedge clk) disable iff (!rst_n) timeout);
-  cover property (@(posedge clk) disable iff (!rst_n) nak_valid_q && |nak_wanted && !nak_start);
+  cover property (@(posedge clk) disable iff (!rst_n) timeout_want && cand_valid);
+  cover property (@(posedge clk) disable iff (!rst_n) cand_valid && cand_held);
+  cover property (@(posedge clk) disable iff (!rst_n) cand_valid && !cand_issue && !timeout_want);
+  cover property (@(posedge clk) disable iff (!rst_n) nak_drop);
   cover property (@(posedge clk) disable iff (!rst_n) rb_ev_ack_err);
-  cover property (@(posedge clk) disable iff (!rst_n)
-      goback_q && has_first && write_busy[first_seq[1:0]]);
-  cover property (@(posedge clk) disable iff (!rst_n) issue1);
+  cover property (@(posedge clk) disable iff (!rst_n) cand_valid && write_busy[read_seq[1:0]]);
   cover property (@(posedge clk) disable iff (!rst_n) ex_peer_ack_valid == 2'b11);
   cover property (@(posedge clk) disable iff (!rst_n) |hold_last_q && |hold_now_q);
+  cover property (@(posedge clk) disable iff (!rst_n) rb_rp_valid == 2'b11);
 
 endmodule
 

@@ -1,0 +1,122 @@
+// NAK record queue depth, drops and scan order invariants
+module gfl_replay_nak_checker (
+    input wire          clk,
+    input wire          rst_n,
+    input wire          lc_flush,
+    input wire          ex_nak_rx_valid,
+    input wire          rb_nak_drop,
+    input wire [   2:0] queue_count_q,
+    input wire          queue_push,
+    input wire          queue_pop,
+    input wire [ 511:0] scan_q,
+    input wire [  11:0] head_base,
+    input wire [ 511:0] head_map,
+    input wire [ 511:0] head_wanted,
+    input wire [   6:0] scan_group_q,
+    input wire          advance,
+    input wire          scan_any,
+    input wire [  11:0] pick_seq,
+    input wire [  11:0] rb_oldest,
+    input wire [  11:0] sp_next_seq,
+    input wire [1023:0] rb_held,
+    input wire          rb_cand_valid
+);
+
+  // RECORD COUNT
+  // The checker counts records itself: one in for every NAK taken while the
+  // queue holds fewer than 4, one out for every load.
+  logic [2:0] records;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      records <= 3'd0;
+    end else if (lc_flush) begin
+      records <= 3'd0;
+    end else begin
+      records <= records + 3'(ex_nak_rx_valid && records < 3'd4) - 3'(queue_pop);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count_q <= 3'd4)
+  else $error("NAK record queue holds %0d records", queue_count_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count_q == records)
+  else $error("NAK record queue holds %0d records, expected %0d", queue_count_q, records);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rb_nak_drop == (ex_nak_rx_valid && !lc_flush && records == 3'd4))
+  else $error("NAK record drop flagged wrongly, %0d records held", records);
+
+  assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> records != 3'd0)
+  else $error("NAK record loaded from an empty queue");
+
+  // LOAD AND SCAN
+  // A loaded record holds only outstanding numbers that are not held off,
+  // and the scan takes them lowest map position first.
+  wire [11:0] span = sp_next_seq - rb_oldest;
+  logic [11:0] pick_prev;
+  logic        pick_prev_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_prev_valid <= 1'b0;
+    end else if (lc_flush || queue_pop) begin
+      pick_prev_valid <= 1'b0;
+    end else if (advance && scan_any) begin
+      pick_prev_valid <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance && scan_any) begin
+      pick_prev <= pick_seq;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || lc_flush)
+      advance && scan_any && pick_prev_valid |-> 12'(pick_seq - pick_prev) < 12'd512 &&
+      pick_seq != pick_prev)
+  else $error("scan took %0d after %0d, out of map order", pick_seq, pick_prev);
+
+  wire [11:0] scan_base = {scan_group_q, 5'd0};
+  wire [11:0] pick_position = pick_seq - scan_base;
+
+  assert property (@(posedge clk) disable iff (!rst_n || lc_flush)
+      advance && scan_any |-> pick_position < 12'd512 && scan_q[pick_position[8:0]] &&
+      (scan_q & ((512'd1 << pick_position[8:0]) - 512'd1)) == '0)
+  else $error("scan took %0d, not the first bit left", pick_seq);
+
+  assert property (@(posedge clk) disable iff (!rst_n || lc_flush)
+      advance && scan_any && !queue_pop |=> $countones(scan_q) == $countones($past(scan_q)) - 1)
+  else $error("scan cleared other than one bit");
+
+  // The loaded bits are exactly the map bits in [O, N) without holdoff
+  logic load_wrong;
+  logic [11:0] load_seq;
+
+  always_comb begin
+    load_wrong = 1'b0;
+    for (int i = 0; i < 512; i++) begin
+      load_seq = head_base + 12'(i);
+      if (head_wanted[i] != (head_map[i] && 12'(load_seq - rb_oldest) < span &&
+          !rb_held[load_seq[9:0]])) begin
+        load_wrong = 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || lc_flush) queue_pop |-> !load_wrong)
+  else $error("NAK record with base %0d loaded with the wrong numbers", head_base);
+
+  assert property (@(posedge clk) disable iff (!rst_n) lc_flush |=> !rb_cand_valid && scan_q == '0)
+  else $error("NAK scan survived a flush");
+
+  // COVER POINTS
+  cover property (@(posedge clk) disable iff (!rst_n) rb_nak_drop);
+  cover property (@(posedge clk) disable iff (!rst_n) queue_pop && scan_any);
+  cover property (@(posedge clk) disable iff (!rst_n) queue_pop && head_wanted == '0);
+  cover property (@(posedge clk) disable iff (!rst_n) queue_count_q == 3'd4);
+
+endmodule
+
+bind gfl_replay_nak gfl_replay_nak_checker u_chk (.*);
