@@ -43,9 +43,10 @@ Units
      - sequence numbers, window, CRC, weighted deficit dispatch, lane queues,
        slot stages, control flits
    * - Replay buffer
-     - gfl_replay
+     - gfl_replay, gfl_replay_nak
      - 1
-     - flit store, ack retirement, go-back replay, holdoff vectors, ack timeout
+     - flit store, ack retirement, NAK record queue and scan, selective replay,
+       holdoff vectors, ack timeout
    * - Framer and encoder
      - gfl_fec_enc
      - 8
@@ -278,6 +279,14 @@ printed by rs_dec_order. The whole path is measured by top_latency.
      - write of a lone flit
      - m_axis_tvalid
      - 3
+   * - gfl_replay
+     - ex_nak_rx_valid, queue empty and nothing in the way
+     - rb_rp_valid for the record's first number
+     - 5
+   * - gfl_replay
+     - ack timeout fires
+     - rb_rp_valid for O
+     - 3
 
 A clean codeword, one whose syndromes are all zero, skips the solver and both
 Chien passes and is read out as soon as the codewords ahead of it have left.
@@ -338,6 +347,101 @@ which is reported and not held to the target. At zero skew up to eight flits,
 one per lane, complete in the same cycle, and the merge takes two per cycle,
 so the burst pass of top_latency measures that case separately.
 
+Replay pipeline
+~~~~~~~~~~~~~~~
+
+gfl_replay keeps the flit store, the acks, the holdoff vectors, the ack
+timeout and the read and output stages. gfl_replay_nak holds the NAK record
+queue, the load mask and the scan, and hands one candidate number per cycle to
+the issue stage. A NAK taken in cycle 0 is offered as a replay in cycle 5:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 72
+
+   * - Cycle
+     - Stage
+     - Work
+   * - 0
+     - record queue
+     - ex_nak_rx_valid writes base[11:5] and the map at the queue tail, or the
+       NAK is dropped when the queue holds 4 records
+   * - 1
+     - load
+     - the head record's map is masked with [O, N) and with
+       hold_now | hold_last, both in map order, into the 512-bit scan register
+   * - 2
+     - scan
+     - find-first over the scan register, the pick goes to the candidate
+       register and its bit is cleared
+   * - 3
+     - issue
+     - the candidate is checked again and read from its bank, or dropped
+   * - 4
+     - read
+     - the RAM returns the flit, which lands in the output queue
+   * - 5
+     - offer
+     - rb_rp_valid, held until gfl_spray takes it
+
+The queue has 4 records because a record scans at one number per cycle and
+NAK flits arrive at most one per cycle, usually with few numbers each, so 4
+covers a burst of NAKs behind one long record. A drop is harmless because the
+far RX NAKs the number again one to two NAK periods later, and CNT_NAK_DROP
+shows it.
+
+The load mask compares every map position with O - base and N - base, and the
+holdoff vectors are rotated into map order by base[9:5] in whole groups of 32,
+so the load is one cycle whatever the record holds. A record with nothing left
+costs that cycle only.
+
+The scan register is 16 groups of 32 bits. Each group has its own prefix OR,
+which gives its first bit and whether it holds two or more. A second prefix OR
+over the 16 group-any bits picks the first group. The pick's number is
+base + 32 x group + bit. Because every group already has its first bit as a
+one-hot, the clear does not wait for the group mux. Whether any bit is left
+after the pick comes from the same prefix terms, so the next record loads in
+the cycle the last bit leaves and records stream back to back.
+
+The issue stage judges the candidate against O after this cycle's acks. Each
+taken ack is compared with the candidate beside the O compare, so the check
+does not wait for the new O. The holdoff bit is read from the vectors as they
+stand in that cycle. A candidate that fails is dropped without a read and the
+scan moves on in the same cycle. A candidate that passes is read unless its
+bank is written by gfl_spray in this cycle or the output queue has no room, and
+then the candidate waits and the scan stalls behind it. Every read sets the
+number's bit in hold_now.
+
+When the ack timer fires, a request to read O is raised in the next cycle and
+goes ahead of the candidate. It waits like a candidate for its bank and for
+room, ignores holdoff, and is dropped if an ack moves O first.
+
+The output queue holds 4 flits, counting reads in flight, which is enough to
+stream one replay per cycle without looking at sp_rb_rp_ready. Port 1 offers
+the second entry so gfl_spray can drain two per cycle.
+
+Requests that meet in the replay pipeline are settled as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Requests
+     - Outcome
+   * - Ack retiring the candidate in the cycle it is due
+     - candidate dropped, no read
+   * - Ack timeout request and candidate
+     - O is read, the candidate waits a cycle
+   * - gfl_spray write and a read in the same bank
+     - write first, the read waits
+   * - Candidate whose number another record read meanwhile
+     - dropped at issue by its holdoff bit
+   * - NAK with 4 records queued, the head loading in the same cycle
+     - dropped and counted
+   * - lc_flush
+     - queue, scan, candidate, timeout request, reads in flight, output
+       queue, holdoff vectors and both timers emptied
+
 RAMs and buffers
 ~~~~~~~~~~~~~~~~
 
@@ -370,8 +474,16 @@ RAMs and buffers
      - FIFO
      - flops
    * - replay output stage
-     - 6 flits
+     - 4 flits
      - FIFO
+     - flops
+   * - NAK record queue
+     - 4 records of base[11:5] and a 512-bit map, 2076 bits
+     - FIFO
+     - flops
+   * - NAK scan register
+     - 512-bit map, base[11:5] and the candidate number
+     - find-first
      - flops
    * - RX lane queues
      - 8 flits per lane

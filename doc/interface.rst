@@ -713,7 +713,7 @@ Control and configuration
    * - 0x034
      - HOLDOFF_PERIOD
      - RW
-     - 512
+     - 256
      - 1 to 2^20-1
      - TX replay holdoff period in cycles, [19:0]
    * - 0x038
@@ -1170,13 +1170,16 @@ so S+1024 never inherits the holdoff of S. A number replayed in this or the
 last holdoff period is skipped by later records, so two NAKs that name a
 replay still in flight cost one replay. HOLDOFF_PERIOD must be less than half
 of NAK_PERIOD, so that the far RX's repeated NAK for a replay that was itself
-lost always finds the holdoff expired.
+lost always finds the holdoff expired. A bit lasts at most two holdoff periods,
+so the reset values (256 and 1024) leave half a NAK period for the two NAKs to
+differ in delay.
 
 The ack timeout fires when O has not changed for ACK_TIMEOUT cycles while N
 differs from O. It replays O alone, ignoring holdoff, and its timer restarts
-when O changes and when it fires. ACK_TIMEOUT should exceed the complete round
-trip plus two NAK periods, so that it acts only when every NAK for O has been
-lost.
+when O changes and when it fires. A timeout read that waits for its replay
+buffer bank or for room in the replay output is dropped if an ack moves O
+first. ACK_TIMEOUT should exceed the complete round trip plus two NAK periods,
+so that it acts only when every NAK for O has been lost.
 
 Note that long RX backpressure at the far side holds O, so the ack timeout
 then replays O about every ACK_TIMEOUT cycles and the far RX drops those
