@@ -105,8 +105,8 @@ Top-level tests
      - every lost flit recovered, lane counters equal the lane models' records
    * - top_seq_wrap_replay
      - 1
-     - more than 4096 flits, an uncorrectable codeword placed so the replay
-       runs from 4095 to 0
+     - more than 4096 flits, uncorrectable codewords carrying 4093 and the
+       next lap's number 2, so one NAK map and its replays straddle the wrap
      - delivery across the wrap, replayed numbers as the model predicts
    * - top_uncorr_oldest
      - 1
@@ -202,7 +202,7 @@ Tests from the protocol models
 Each counterexample of the protocol models is covered by a top-level test
 (Design review, rows 17 to 24). Three are covered by tests above:
 top_traffic_pam4x8 checks CNT_ACK_ERR stays zero while acks are reordered by
-skew, and top_random_errors and top_seq_wrap_replay run go-back replays against
+skew, and top_random_errors and top_seq_wrap_replay run replays against
 incoming acks while gfl_replay_checker asserts that every replay read lies in
 [O, N). The tests below cover the other five.
 

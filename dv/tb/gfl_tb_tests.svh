@@ -358,21 +358,22 @@ class gfl_top_tests;
     end
   endtask
 
+  // Flits 4093 and 4098 (number 2 of the next lap) are lost, so one NAK map
+  // and the replays it asks for straddle the wrap.
   task test_seq_wrap_replay();
     gfl_hook_first_tx hook = new(0);
-    bit wrapped = 1'b0;
     env.watchdog_limit = 250000;
     hook.targets.push_back(4093);
+    hook.targets.push_back(4098);
     env.hook = hook;
     full_load();
     env.bring_up();
     env.clear_counters();
     start_traffic(5600, 1500);
     finish_traffic(1'b1, 150000);
-    if (hook.hit.size() != 1) env.error("the codeword carrying flit 4093 was not spoiled");
+    if (hook.hit.size() != 2) env.error($sformatf("%0d of the two codewords were spoiled", hook.hit.size()));
     if (!env.model[0].replays.exists(4093)) env.error("flit 4093 was not replayed");
-    for (longint i = 4096; i < 4300; i++) if (env.model[0].replays.exists(i)) wrapped = 1'b1;
-    if (!wrapped) env.error("the replay of 4093 did not run past sequence 4095");
+    if (!env.model[0].replays.exists(4098)) env.error("flit 4098, number 2 after the wrap, was not replayed");
   endtask
 
   task test_uncorr_oldest();
