@@ -144,9 +144,9 @@ dec_last beat 33, and the 34 beats of one codeword leave in order in
 consecutive cycles. Codewords leave in arrival order. dec_clean, dec_uncorr
 and dec_corr_count (symbols corrected, 0 to 15, and 0 for an uncorrectable
 codeword) are held on every beat of a codeword. dec_clean is 1 when all its
-syndromes were zero, so the extractor releases each flit of a clean codeword
-as soon as its own beats are out, and holds the flits of any other codeword
-until dec_last. dec_lane_field (the corrected 20-bit lane field) is valid
+syndromes were zero. Because the verdict is known from beat 0, the extractor
+releases every flit as soon as its own beats are out unless dec_uncorr is set,
+and it does not use dec_clean. dec_lane_field (the corrected 20-bit lane field) is valid
 from beat 32. The decoder runs two Chien passes, one that counts roots and one
 that corrects in output order, so an uncorrectable codeword leaves exactly as
 received. A lane soft reset drops everything in flight. The extractor never
@@ -281,10 +281,10 @@ printed by rs_dec_order. The whole path is measured by top_latency.
 
 A clean codeword, one whose syndromes are all zero, skips the solver and both
 Chien passes and is read out as soon as the codewords ahead of it have left.
-dec_clean marks it from its first beat out, and the extractor releases each of
-its flits as soon as the flit's own beats are out. Without this a flit in slot
-0 would wait 27 more cycles for dec_last. This fast path is the fix for the
-second review's case 5 (row 16 of the Design review).
+The extractor releases each flit as soon as the flit's own beats are out, for
+a corrected codeword as well, so a flit in slot 0 does not wait 27 more cycles
+for dec_last. This fast path is the fix for the second review's case 5 (row 16
+of the Design review).
 
 The budget below is for a lone flit with zero skew, no lane delay and no
 errors, at an aligner offset other than 0. The worst slot is slot 0 when its
@@ -338,6 +338,56 @@ which is reported and not held to the target. At zero skew up to eight flits,
 one per lane, complete in the same cycle, and the merge takes two per cycle,
 so the burst pass of top_latency measures that case separately.
 
+RX lane assembly and queues
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Flit k of a codeword starts at codeword bit 1024k, which is bit 0, 64, 128, 32
+or 96 of a beat. Each lane cuts every flit into six 160-bit words and a 64-bit
+tail on the flit's own grid. A word is complete with the beat that holds its
+last bit, and it is taken from a window of that beat and the upper 128 bits of
+the previous one at one of five fixed offsets, one per flit. The word goes into
+the lane's assembly register (960 bits) with a flag that says whether it is
+zero. The tail is taken from the same window with the beat that ends the flit
+(beats 6, 12, 19, 25 and 31). For flits 1, 3 and 4 the sixth word completes
+with that beat as well and goes straight into the queue entry.
+
+A flit enters the lane queue at the edge after its last beat unless its
+codeword is flagged uncorrectable or all its 1024 bits are zero. The zero test
+uses the word flags, so it adds little to the path. There is no full check on
+the write, because the queue depth below makes overflow impossible in the
+cases listed, and a_no_overflow in the extractor's bound checker asserts that
+every completed flit finds a free entry.
+
+We size the queue from the merge's worst case:
+
+* A lane completes a flit at most once every 6 cycles. Flits end at beats 6,
+  12, 19, 25 and 31, the next codeword's first flit ends 9 beats after beat
+  31, and the decoder sends at most one beat per cycle.
+* A flit is at the head of its queue in the cycle after its last beat. The
+  merge takes one flit in every cycle in which any lane holds one, and a second
+  flit in the same cycle when the two can pair.
+* At zero skew all eight lanes complete a flit in the same cycle. At two per
+  cycle the last of them leaves in the fourth cycle, before any lane's next
+  flit, so one entry would do.
+* Two DATA flits in one bank, two NAK flits or two INIT flits cannot pair. A
+  round of eight such flits takes eight cycles, and the two lanes served last
+  still hold their flit when their next one is written six cycles after the
+  first. The second entry covers this.
+
+The depth is therefore 2 flits per lane. A cycle model of the merge (slot
+first, then lowest lane, the pairing rules above, codewords back to back on
+every lane) confirms 2 entries for up to four consecutive slot rounds in which
+every lane holds a flit that cannot pair, and for any amount of such traffic
+on up to six lanes. Longer runs on seven or eight lanes need more, 3 entries
+for five rounds and 6 for seven, and without a bound. Eight lanes deliver up
+to 40 flits in 34 cycles, while the resequencer takes one write per bank and
+cycle, and slot-first order makes a lane whose head is an old slot 4 wait
+behind the slot 0 flits of the other lanes. Such traffic needs DATA of one
+bank on nearly every lane for more than four slots in a row, which only a long
+replay run of numbers lost on one lane can produce. It is a limit of the
+merge and the resequencer banks together, and a deeper queue would only delay
+the overflow.
+
 RAMs and buffers
 ~~~~~~~~~~~~~~~~
 
@@ -373,8 +423,12 @@ RAMs and buffers
      - 6 flits
      - FIFO
      - flops
+   * - RX lane assembly
+     - one per lane, 6 words of 160 bits and 128 bits of the previous beat
+     - one word per beat
+     - flops
    * - RX lane queues
-     - 8 flits per lane
+     - 2 flits per lane, written at assembly
      - FIFO
      - flops
    * - resequencer output
@@ -383,4 +437,7 @@ RAMs and buffers
      - flops
 
 The bitmaps (resequencer occupancy, lost set, NAK timers and holdoff vectors)
-are flops as well.
+are flops as well. The RX lane queues hold 16 kbit over eight lanes and stay
+in flops because each is only two entries deep and is read by the merge in
+every cycle. A RAM of two 1024-bit words per lane would cost more than the
+flops and add a read cycle to the latency path.

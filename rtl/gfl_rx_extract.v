@@ -1,4 +1,9 @@
 // RX flit extractor: merge, CRC check, classification and loss detection
+// Waiver: dec_clean is not used, because every flit of a codeword not flagged uncorrectable is released at assembly.
+// verilog_format: off
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-port"
+// verilog_format: on
 module gfl_rx_extract #(
     parameter integer NUM_LANES = 8
 ) (
@@ -70,7 +75,9 @@ module gfl_rx_extract #(
   input wire [NUM_LANES*GFL_BEAT_W-1:0] dec_data;
   input wire [NUM_LANES-1:0] dec_first;
   input wire [NUM_LANES-1:0] dec_last;
-  input wire [NUM_LANES-1:0] dec_clean;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [NUM_LANES-1:0] dec_clean;  // see the waiver at the top
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [NUM_LANES-1:0] dec_uncorr;
   input wire [NUM_LANES*GFL_LF_W-1:0] dec_lane_field;
   output wire [2-1:0] ex_rs_wr_valid;
@@ -125,7 +132,6 @@ module gfl_rx_extract #(
           .dec_data    (dec_data[lane*GFL_BEAT_W+:GFL_BEAT_W]),
           .dec_first   (dec_first[lane]),
           .dec_last    (dec_last[lane]),
-          .dec_clean   (dec_clean[lane]),
           .dec_uncorr  (dec_uncorr[lane]),
           .pop         (lane_pop[lane]),
           .head_valid  (lane_head_valid[lane]),
@@ -253,3 +259,6 @@ module gfl_rx_extract #(
   );
 
 endmodule
+// verilog_format: off
+`pragma diagnostic pop
+// verilog_format: on

@@ -7,7 +7,6 @@ module gfl_rx_lane (
     dec_data,
     dec_first,
     dec_last,
-    dec_clean,
     dec_uncorr,
     pop,
     head_valid,
@@ -17,15 +16,17 @@ module gfl_rx_lane (
 
   `include "gfl_defs.vh"
 
-  localparam integer QUEUE_DEPTH = 8;
-  localparam integer QUEUE_PTR_W = 3;
+  localparam integer QUEUE_DEPTH = 2;  // derived in the architecture notes, RX lane queues
+  localparam integer QUEUE_PTR_W = 1;
   localparam integer SLOT_W = 3;
-  localparam integer MSG_BEATS = 32;  // beats 0 to 31 hold the five flits
-  localparam integer PLACE_W = GFL_FLIT_W + GFL_BEAT_W;
+  localparam integer WORDS = 6;  // full 160-bit words of a flit, the rest is the tail
+  localparam integer WORDS_W = WORDS * GFL_BEAT_W;
+  localparam integer TAIL_W = GFL_FLIT_W - WORDS_W;
+  localparam integer PREV_LSB = 32;  // lowest nonzero flit offset in a beat
+  localparam integer WINDOW_W = 2 * GFL_BEAT_W - PREV_LSB;
   localparam [GFL_BEAT_IDX_W-1:0] LAST_BEAT = GFL_CW_BEATS[GFL_BEAT_IDX_W-1:0] - 1'b1;
   localparam [GFL_BEAT_IDX_W-1:0] BEAT_ONE = 1;
   localparam [QUEUE_PTR_W:0] PTR_ONE = 1;
-  localparam [QUEUE_PTR_W:0] QUEUE_FULL = QUEUE_DEPTH[QUEUE_PTR_W:0];
 
   input wire clk;
   input wire rst_n;
@@ -34,7 +35,6 @@ module gfl_rx_lane (
   input wire [GFL_BEAT_W-1:0] dec_data;
   input wire dec_first;
   input wire dec_last;
-  input wire dec_clean;
   input wire dec_uncorr;
   input wire pop;
   output wire head_valid;
@@ -62,98 +62,130 @@ module gfl_rx_lane (
     end
   end
 
-  // BEAT PLACEMENT
-  // Each message beat lands at a fixed offset in the flit being built. The
-  // part past bit 1023 starts the next flit.
-  wire [PLACE_W-1:0] place_chain[0:MSG_BEATS];
-  wire [GFL_FLIT_W-1:0] mask_chain[0:MSG_BEATS];
-  wire [MSG_BEATS:0] end_chain;
-  wire [SLOT_W-1:0] slot_chain[0:MSG_BEATS];
-  wire [PLACE_W-1:0] beat_wide = {{GFL_FLIT_W{1'b0}}, dec_data};
+  // BEAT WINDOW
+  // The current beat above the upper part of the previous one. Every word
+  // and tail of a flit is a fixed slice of this window, one slice per flit
+  // of the codeword.
+  reg [GFL_BEAT_W-1:PREV_LSB] prev_q;
 
-  assign place_chain[0] = {PLACE_W{1'b0}};
-  assign mask_chain[0]  = {GFL_FLIT_W{1'b0}};
-  assign end_chain[0]   = 1'b0;
-  assign slot_chain[0]  = {SLOT_W{1'b0}};
-
-  genvar beat;
-  generate
-    for (beat = 0; beat < MSG_BEATS; beat = beat + 1) begin : g_beat
-      localparam integer OFFSET = (beat * GFL_BEAT_W) % GFL_FLIT_W;
-      localparam integer FLIT = (beat * GFL_BEAT_W) / GFL_FLIT_W;
-      localparam [SLOT_W-1:0] SLOT = FLIT[SLOT_W-1:0];
-      localparam ENDS = (OFFSET + GFL_BEAT_W >= GFL_FLIT_W) ? 1'b1 : 1'b0;
-      localparam [GFL_BEAT_IDX_W-1:0] INDEX = beat;
-      localparam [PLACE_W-1:0] MASK_WIDE = {{GFL_FLIT_W{1'b0}}, {GFL_BEAT_W{1'b1}}} << OFFSET;
-      localparam [GFL_FLIT_W-1:0] MASK = MASK_WIDE[GFL_FLIT_W-1:0];
-
-      wire hit = (beat_index == INDEX);
-      wire [PLACE_W-1:0] shifted = beat_wide << OFFSET;
-
-      assign place_chain[beat+1] = place_chain[beat] | (shifted & {PLACE_W{hit}});
-      assign mask_chain[beat+1]  = mask_chain[beat] | (MASK & {GFL_FLIT_W{hit}});
-      assign end_chain[beat+1]   = end_chain[beat] | (ENDS & hit);
-      assign slot_chain[beat+1]  = slot_chain[beat] | (SLOT & {SLOT_W{hit}});
-    end
-  endgenerate
-
-  wire [PLACE_W-1:0] placed = place_chain[MSG_BEATS];
-  wire [GFL_FLIT_W-1:0] place_mask = mask_chain[MSG_BEATS];
-  wire [SLOT_W-1:0] flit_slot = slot_chain[MSG_BEATS];
-
-  // ASSEMBLY
-  reg [GFL_FLIT_W-1:0] build_q;
-
-  wire [GFL_FLIT_W-1:0] flit_merged = (build_q & ~place_mask) | placed[GFL_FLIT_W-1:0];
-  wire flit_end = end_chain[MSG_BEATS];
+  wire [WINDOW_W-1:0] window = {dec_data, prev_q};
 
   always @(posedge clk) begin
     if (beat_take) begin
-      if (flit_end) begin
-        build_q <= {flit_merged[GFL_FLIT_W-1:GFL_BEAT_W], placed[PLACE_W-1:GFL_FLIT_W]};
-      end else begin
-        build_q <= flit_merged;
-      end
+      prev_q <= dec_data[GFL_BEAT_W-1:PREV_LSB];
     end
   end
 
+  // WORD SCHEDULE
+  // Flit k starts at bit 1024k of the codeword, so at bit 0, 64, 128, 32 or
+  // 96 of a beat. Its word j is complete with the beat that holds bit
+  // 1024k + 160j + 159, and its 64-bit tail with the beat that ends the flit.
+  wire [GFL_FLITS_PER_CW-1:0] word_flit;
+  wire [GFL_FLITS_PER_CW-1:0] end_flit;
+  wire [GFL_FLITS_PER_CW-1:0] word5_now;
+  wire [WORDS-1:0] word_hit;
+  wire [GFL_BEAT_W-1:0] word_part[0:GFL_FLITS_PER_CW-1];
+  wire [TAIL_W-1:0] tail_part[0:GFL_FLITS_PER_CW-1];
+  wire [WORDS-1:0] word_hit_part[0:GFL_FLITS_PER_CW-1];
+
+  genvar flit;
+  genvar word;
+  generate
+    for (flit = 0; flit < GFL_FLITS_PER_CW; flit = flit + 1) begin : g_flit
+      localparam integer START = flit * GFL_FLIT_W;
+      localparam integer OFFSET = START % GFL_BEAT_W;
+      localparam integer FIRST_WORD_BEAT = START / GFL_BEAT_W + ((OFFSET != 0) ? 1 : 0);
+      localparam integer END_BEAT = (START + GFL_FLIT_W - 1) / GFL_BEAT_W;
+      localparam integer WORD_LSB = START + GFL_BEAT_W - GFL_BEAT_W * FIRST_WORD_BEAT - PREV_LSB;
+      localparam integer TAIL_LSB = START + WORDS_W + GFL_BEAT_W - GFL_BEAT_W * END_BEAT - PREV_LSB;
+      localparam [GFL_BEAT_IDX_W-1:0] END_INDEX = END_BEAT[GFL_BEAT_IDX_W-1:0];
+
+      wire [WORDS-1:0] hits;
+
+      for (word = 0; word < WORDS; word = word + 1) begin : g_word
+        localparam integer WORD_BEAT = FIRST_WORD_BEAT + word;
+        localparam [GFL_BEAT_IDX_W-1:0] WORD_INDEX = WORD_BEAT[GFL_BEAT_IDX_W-1:0];
+
+        assign hits[word] = (beat_index == WORD_INDEX);
+      end
+
+      assign word_hit_part[flit] = hits;
+      assign word_flit[flit] = |hits;
+      assign end_flit[flit] = (beat_index == END_INDEX);
+      assign word5_now[flit] = end_flit[flit] && hits[WORDS-1];
+      assign word_part[flit] = window[WORD_LSB+:GFL_BEAT_W] & {GFL_BEAT_W{word_flit[flit]}};
+      assign tail_part[flit] = window[TAIL_LSB+:TAIL_W] & {TAIL_W{end_flit[flit]}};
+    end
+  endgenerate
+
+  // FIVE-WAY SELECT
+  reg [GFL_BEAT_W-1:0] word_data;
+  reg [TAIL_W-1:0] tail_data;
+  reg [WORDS-1:0] word_hit_any;
+  reg [SLOT_W-1:0] flit_slot;
+  integer part;
+
+  always @* begin
+    word_data = {GFL_BEAT_W{1'b0}};
+    tail_data = {TAIL_W{1'b0}};
+    word_hit_any = {WORDS{1'b0}};
+    flit_slot = {SLOT_W{1'b0}};
+    for (part = 0; part < GFL_FLITS_PER_CW; part = part + 1) begin
+      word_data = word_data | word_part[part];
+      tail_data = tail_data | tail_part[part];
+      word_hit_any = word_hit_any | word_hit_part[part];
+      flit_slot = flit_slot | (part[SLOT_W-1:0] & {SLOT_W{end_flit[part]}});
+    end
+  end
+
+  assign word_hit = word_hit_any;
+
+  // ASSEMBLY
+  reg [WORDS_W-1:0] build_q;
+  reg [WORDS-1:0] word_zero_q;
+
+  wire word_take = beat_take && (|word_flit);
+  wire word_zero = ~|word_data;
+  wire last_word_now = |word5_now;
+  wire [GFL_BEAT_W-1:0] last_word = last_word_now ?
+      word_data : build_q[WORDS_W-GFL_BEAT_W+:GFL_BEAT_W];
+  wire last_word_zero = last_word_now ? word_zero : word_zero_q[WORDS-1];
+  wire [GFL_FLIT_W-1:0] flit_built = {tail_data, last_word, build_q[WORDS_W-GFL_BEAT_W-1:0]};
+  wire flit_blank = (~|tail_data) && last_word_zero && (&word_zero_q[WORDS-2:0]);
+
+  genvar slice;
+  generate
+    for (slice = 0; slice < WORDS; slice = slice + 1) begin : g_build
+      always @(posedge clk) begin
+        if (word_take && word_hit[slice]) begin
+          build_q[slice*GFL_BEAT_W+:GFL_BEAT_W] <= word_data;
+          word_zero_q[slice] <= word_zero;
+        end
+      end
+    end
+  endgenerate
+
   // RELEASE QUEUE
-  // Entries between commit_q and wr_q belong to a codeword still waiting for
-  // its verdict and are not offered to the merge. A clean codeword commits
-  // each flit as it is written.
+  // A flit enters as soon as it is assembled unless its codeword is flagged
+  // uncorrectable. An all-zero flit is what a cut TX lane decodes to and is
+  // dropped here without a count.
   reg [GFL_FLIT_W-1:0] entry_flit_q[0:QUEUE_DEPTH-1];
   reg [SLOT_W-1:0] entry_slot_q[0:QUEUE_DEPTH-1];
   reg [QUEUE_PTR_W:0] wr_q;
-  reg [QUEUE_PTR_W:0] commit_q;
   reg [QUEUE_PTR_W:0] rd_q;
 
   wire [QUEUE_PTR_W:0] used = wr_q - rd_q;
-  wire queue_full = (used == QUEUE_FULL);
-  wire flit_done = beat_take && flit_end;
-  wire [QUEUE_PTR_W:0] ready_count = commit_q - rd_q;
-  wire push = flit_done && !queue_full;
-  wire restart = beat_take && dec_first && in_codeword_q;
-  wire verdict = beat_take && dec_last;
-  wire discard = cfg_lane_rst || restart || (verdict && dec_uncorr);
-  wire commit = verdict && !dec_uncorr;
+  wire flit_done = beat_take && (|end_flit);
+  wire push = flit_done && !dec_uncorr && !flit_blank;
   wire pop_take = pop && head_valid;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_q <= {(QUEUE_PTR_W + 1) {1'b0}};
-      commit_q <= {(QUEUE_PTR_W + 1) {1'b0}};
       rd_q <= {(QUEUE_PTR_W + 1) {1'b0}};
     end else begin
-      if (discard) begin
-        wr_q <= commit_q;
-      end else if (push) begin
+      if (push) begin
         wr_q <= wr_q + PTR_ONE;
-      end
-
-      if (push && dec_clean) begin
-        commit_q <= wr_q + PTR_ONE;
-      end else if (commit) begin
-        commit_q <= wr_q;
       end
 
       if (pop_take) begin
@@ -164,13 +196,13 @@ module gfl_rx_lane (
 
   always @(posedge clk) begin
     if (push) begin
-      entry_flit_q[wr_q[QUEUE_PTR_W-1:0]] <= flit_merged;
+      entry_flit_q[wr_q[QUEUE_PTR_W-1:0]] <= flit_built;
       entry_slot_q[wr_q[QUEUE_PTR_W-1:0]] <= flit_slot;
     end
   end
 
   // OUTPUTS
-  assign head_valid = (ready_count != {(QUEUE_PTR_W + 1) {1'b0}});
+  assign head_valid = (used != {(QUEUE_PTR_W + 1) {1'b0}});
   assign head_flit  = entry_flit_q[rd_q[QUEUE_PTR_W-1:0]];
   assign head_slot  = entry_slot_q[rd_q[QUEUE_PTR_W-1:0]];
 

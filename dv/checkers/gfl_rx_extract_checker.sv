@@ -1,5 +1,7 @@
 // Assertions for the RX flit extractor and its lane queues
-module gfl_rx_lane_checker (
+module gfl_rx_lane_checker #(
+    parameter int QUEUE_DEPTH = 2
+) (
     input logic clk,
     input logic rst_n,
     input logic cfg_lane_rst,
@@ -7,43 +9,71 @@ module gfl_rx_lane_checker (
     input logic [159:0] dec_data,
     input logic dec_first,
     input logic dec_last,
-    input logic dec_clean,
     input logic dec_uncorr,
     input logic pop,
     input logic head_valid,
     input logic [1023:0] head_flit,
-    input logic flit_done,
-    input logic queue_full
+    input logic [2:0] head_slot,
+    input logic flit_done
 );
 
   localparam int FLIT_W = 1024;
   localparam int BEAT_W = 160;
   localparam int FLITS = 5;
 
+  logic kept;
+  int count;
+
   // QUEUE LIMITS
+  // Occupancy is counted here from the completed flits and the pops. Every
+  // completed flit must find a free entry, whether it is kept or not.
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) count <= 0;
+    else count <= count + int'(flit_done && kept) - int'(pop && head_valid);
+  end
+
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) flit_done |-> !queue_full)
-  else $error("lane queue overflow");
+  assert property (@(posedge clk) disable iff (!rst_n) flit_done |-> count < QUEUE_DEPTH)
+  else $error("lane queue overflow, a completed flit found %0d flits queued", count);
 
   a_pop_ready :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> head_valid)
-  else $error("pop from a lane queue with nothing committed");
+  else $error("pop from an empty lane queue");
+
+  a_count_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid == (count != 0))
+  else $error("lane queue head valid with %0d flits queued", count);
 
   // LANE ORDER
-  // The flits of every codeword are rebuilt here from the decoder beats and
-  // must leave the queue in that order, those of a clean codeword as soon as
-  // their last beat is in and the others after a correctable verdict.
+  // The flits of every codeword are rebuilt here from the decoder beats. Each
+  // one not flagged uncorrectable and not all zero must enter the queue with
+  // its last beat and leave in lane order with its slot number.
   logic [FLITS*FLIT_W-1:0] codeword;
   logic [FLIT_W-1:0] expected[$];
-  logic [FLIT_W-1:0] pending[$];
+  int expected_slot[$];
   logic in_codeword;
   int beat_index;
   logic order_ok;
 
+  always_comb begin
+    logic [FLITS*FLIT_W-1:0] built;
+    int beat;
+    kept = 1'b0;
+    beat = dec_first ? 0 : beat_index;
+    built = codeword;
+    if (beat < 32) built[beat*BEAT_W+:BEAT_W] = dec_data;
+    for (int k = 0; k < FLITS; k++) begin
+      if (beat * BEAT_W < (k + 1) * FLIT_W && (beat + 1) * BEAT_W >= (k + 1) * FLIT_W &&
+          !dec_uncorr && built[k*FLIT_W+:FLIT_W] != '0)
+        kept = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       expected.delete();
-      pending.delete();
+      expected_slot.delete();
       in_codeword <= 1'b0;
       beat_index <= 0;
       order_ok <= 1'b1;
@@ -51,40 +81,39 @@ module gfl_rx_lane_checker (
       int beat;
       order_ok <= 1'b1;
       if (pop && head_valid) begin
-        if (expected.size() == 0 || expected[0] != head_flit) order_ok <= 1'b0;
-        if (expected.size() != 0) void'(expected.pop_front());
+        if (expected.size() == 0 || expected[0] != head_flit || expected_slot[0] != int'(head_slot))
+          order_ok <= 1'b0;
+        if (expected.size() != 0) begin
+          void'(expected.pop_front());
+          void'(expected_slot.pop_front());
+        end
       end
       if (cfg_lane_rst) begin
-        pending.delete();
         in_codeword <= 1'b0;
       end else if (dec_valid && (dec_first || in_codeword)) begin
         logic [FLITS*FLIT_W-1:0] built;
-        if (dec_first && in_codeword) pending.delete();
         beat  = dec_first ? 0 : beat_index;
         built = codeword;
         if (beat < 32) begin
           built[beat*BEAT_W+:BEAT_W] = dec_data;
           for (int k = 0; k < FLITS; k++) begin
-            if (beat * BEAT_W < (k + 1) * FLIT_W && (beat + 1) * BEAT_W >= (k + 1) * FLIT_W) begin
-              if (dec_clean) expected.push_back(built[k*FLIT_W+:FLIT_W]);
-              else pending.push_back(built[k*FLIT_W+:FLIT_W]);
+            if (beat * BEAT_W < (k + 1) * FLIT_W && (beat + 1) * BEAT_W >= (k + 1) * FLIT_W &&
+                !dec_uncorr && built[k*FLIT_W+:FLIT_W] != '0) begin
+              expected.push_back(built[k*FLIT_W+:FLIT_W]);
+              expected_slot.push_back(k);
             end
           end
         end
         codeword <= built;
         beat_index <= beat + 1;
         in_codeword <= !(dec_last || beat == 33);
-        if (dec_last) begin
-          if (!dec_uncorr) foreach (pending[i]) expected.push_back(pending[i]);
-          pending.delete();
-        end
       end
     end
   end
 
   a_lane_order :
   assert property (@(posedge clk) disable iff (!rst_n) order_ok)
-  else $error("lane queue released a flit out of order or one never received");
+  else $error("lane queue released a flit out of order, with a wrong slot or never received");
 
 endmodule
 
@@ -105,6 +134,7 @@ module gfl_rx_extract_checker #(
     input logic [5:0] mark_lane,
     input logic [1:0] ex_rs_wr_valid,
     input logic [23:0] ex_rs_wr_seq,
+    input logic [1:0] ex_ev_crc_err,
     input logic [1:0] ex_peer_ack_valid,
     input logic ex_nak_rx_valid,
     input logic ex_init_rx_valid,
@@ -177,6 +207,7 @@ module gfl_rx_extract_checker #(
   // What each merged flit may do is worked out here from its CRC, type and
   // epoch and the link state, and compared with what the extractor does a
   // cycle later.
+  logic [1:0] crc_err;
   logic [1:0] allow_mark;
   logic [1:0] allow_data;
   logic [1:0] allow_ack;
@@ -191,6 +222,7 @@ module gfl_rx_extract_checker #(
       logic [2:0] kind;
       flit = s1_flit[p*FLIT_W+:FLIT_W];
       good = s1_valid[p] && crc_good(flit);
+      crc_err[p] = s1_valid[p] && !good && flit != '0;
       current = good && lc_link_up && lc_peer_epoch_valid && !lc_flush &&
           flit[29:28] == lc_peer_epoch;
       kind = flit[26:24];
@@ -203,7 +235,13 @@ module gfl_rx_extract_checker #(
     end
   end
 
+  a_blank_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (s1_valid[0] |-> flit_first != '0) && (s1_valid[1] |-> flit_second != '0))
+  else $error("all-zero flit passed the lane queue");
+
   logic [1:0] allow_mark_q;
+  logic [1:0] crc_err_count_q;
   logic [1:0] data_count_q;
   logic [1:0] ack_count_q;
   logic nak_q;
@@ -212,12 +250,14 @@ module gfl_rx_extract_checker #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       allow_mark_q <= 2'b00;
+      crc_err_count_q <= 2'd0;
       data_count_q <= 2'd0;
       ack_count_q <= 2'd0;
       nak_q <= 1'b0;
       init_q <= 1'b0;
     end else begin
       allow_mark_q <= allow_mark;
+      crc_err_count_q <= 2'(crc_err[0]) + 2'(crc_err[1]);
       data_count_q <= 2'(allow_data[0]) + 2'(allow_data[1]);
       ack_count_q <= 2'(allow_ack[0]) + 2'(allow_ack[1]);
       nak_q <= |allow_nak;
@@ -232,6 +272,10 @@ module gfl_rx_extract_checker #(
   a_mark_taken :
   assert property (@(posedge clk) disable iff (!rst_n) (allow_mark_q & ~mark_valid) == 2'b00)
   else $error("good flit did not update its lane mark");
+
+  a_crc_err_count :
+  assert property (@(posedge clk) disable iff (!rst_n) ex_ev_crc_err == crc_err_count_q)
+  else $error("CRC error count %0d differs from the merged flits that fail", ex_ev_crc_err);
 
   a_data_good :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -328,7 +372,11 @@ module gfl_rx_extract_checker #(
 
 endmodule
 
-bind gfl_rx_lane gfl_rx_lane_checker u_chk (.*);
+bind gfl_rx_lane gfl_rx_lane_checker #(
+    .QUEUE_DEPTH(QUEUE_DEPTH)
+) u_chk (
+    .*
+);
 
 bind gfl_rx_extract gfl_rx_extract_checker #(
     .NUM_LANES(NUM_LANES)
