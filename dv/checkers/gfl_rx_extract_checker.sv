@@ -237,7 +237,7 @@ module gfl_rx_extract_checker #(
 
   a_blank_dropped :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (s1_valid[0] |-> flit_first != '0) && (s1_valid[1] |-> flit_second != '0))
+      (!s1_valid[0] || flit_first != '0) && (!s1_valid[1] || flit_second != '0))
   else $error("all-zero flit passed the lane queue");
 
   logic [1:0] allow_mark_q;
