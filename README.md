@@ -86,13 +86,13 @@ Figures from one run of `make test` (seed 1 of each test, Verilator 5.052).
 `make synth` runs the OpenROAD flow's synthesis step (Yosys with slang) and
 OpenSTA on ASAP7 at 2778 ps (360 MHz), the slow corner, before placement, unit
 by unit from one config and SDC (syn/config.mk, syn/constraint.sdc). The whole
-gfl_top at eight lanes is about 1.9 M cells and was not run as one design.
+gfl_top at eight lanes is about 1.6 M cells and was not run as one design.
 `make synth-top` runs it with one lane.
 
 | unit | cells | flops | area um2 | worst slack ps | macros |
 | --- | --- | --- | --- | --- | --- |
-| gfl_rx_extract | 497,117 | 84,361 | 69,708 | 853.9 | none |
 | gfl_spray | 241,762 | 35,336 | 33,404 | 621.6 | none |
+| gfl_rx_extract | 211,062 | 35,563 | 30,657 | 920.4 | none |
 | gfl_replay | 109,698 | 8,908 | 57,250 | 937.2 | 16 fakeram7_256x256 |
 | gfl_rs_dec | 81,533 | 3,997 | 11,892 | 1489.8 | 3 fakeregfile_128x64 |
 | gfl_reseq | 77,442 | 6,868 | 53,682 | 1209.8 | 16 fakeram7_256x256 |
@@ -102,6 +102,9 @@ gfl_top at eight lanes is about 1.9 M cells and was not run as one design.
 | gfl_link_ctrl | 839 | 128 | 124 | 1600.4 | none |
 | gfl_top, one lane | 534,439 | 54,888 | 159,051 | 1088.2 | 32 fakeram7_256x256, 3 fakeregfile_128x64 |
 
+The gfl_rx_extract row is from `make synth-gfl_rx_extract` after its lane
+queues were cut to two flits, and the other rows are from the first release's
+`make synth`, so the one-lane gfl_top row still has the old extractor.
 Every unit meets the clock. `make gls` runs the gfl_regs netlist in Icarus from
 unknown values with the ASAP7 cell models and checks that every control output
 is known after reset. Placement, routing, hold and the fast corner have not
@@ -117,4 +120,4 @@ been run.
 - The 18 mutants of the units tested at the top level (sprayer, replay buffer, extractor, resequencer, registers, link control) have not been run. Each needs its own build of the top-level testbench, about 2.5 GB per compiler job, and a first attempt to run them side by side ran out of memory. They are not in CI, so those units' mutant shares are unmet. Mutants M20 and M23 left the table because their lines were rewritten.
 - Coverage and formal targets are not set up yet.
 - Four unit outputs are not driven straight from a register, against the rule in doc/architecture.rst: lc_flush (from the soft reset bit), m_axis_tvalid (withdrawn when a flush starts), dec_valid (gated by the lane soft reset) and sp_rb_rp_ready[1]. All meet timing with over 600 ps to spare.
-- The extractor's lane queues hold 74,000 flops (8 flits of 1024 bits per lane), most of the block's flop area; a RAM would be smaller.
+- The RX lane queues are two flits deep. They hold when the merge can pair flits and for up to four slot rounds in a row in which every lane holds a flit that cannot pair (DATA of one bank, NAK or INIT), but not for longer runs of DATA of one bank on seven or eight lanes, which a long replay of numbers lost on one lane can come close to (doc/architecture.rst, RX lane assembly and queues). The bound checker's a_no_overflow reports such a case, and no test drives one.
