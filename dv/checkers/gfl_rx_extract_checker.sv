@@ -22,7 +22,7 @@ module gfl_rx_lane_checker #(
   localparam int FLITS = 5;
 
   logic kept;
-  int count;
+  int   count;
 
   // QUEUE LIMITS
   // Occupancy is counted here from the completed flits and the pops. Every
@@ -59,8 +59,8 @@ module gfl_rx_lane_checker #(
   always_comb begin
     logic [FLITS*FLIT_W-1:0] built;
     int beat;
-    kept = 1'b0;
-    beat = dec_first ? 0 : beat_index;
+    kept  = 1'b0;
+    beat  = dec_first ? 0 : beat_index;
     built = codeword;
     if (beat < 32) built[beat*BEAT_W+:BEAT_W] = dec_data;
     for (int k = 0; k < FLITS; k++) begin
@@ -372,11 +372,7 @@ module gfl_rx_extract_checker #(
 
 endmodule
 
-bind gfl_rx_lane gfl_rx_lane_checker #(
-    .QUEUE_DEPTH(QUEUE_DEPTH)
-) u_chk (
-    .*
-);
+bind gfl_rx_lane gfl_rx_lane_checker #(.QUEUE_DEPTH(QUEUE_DEPTH)) u_chk (.*);
 
 bind gfl_rx_extract gfl_rx_extract_checker #(
     .NUM_LANES(NUM_LANES)

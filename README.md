@@ -65,13 +65,15 @@ zlib, rumur (for `make model`) and the OpenROAD flow (for `make synth`).
 ## Measured results
 
 Figures from one run of `make test` (seed 1 of each test, Verilator 5.052).
+The four latency rows are from a later run of top_latency alone (seed 1),
+after the RX lanes began releasing every flit at assembly.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| latency TX client to RX client, 8 PAM4 lanes, zero skew, no errors, worst slot | 150 cycles | 74 cycles | make test (top_latency) |
-| the same at NRZ | 150 cycles | 137 cycles | make test (top_latency) |
-| the same with every codeword corrected by the decoder, PAM4 | reported only | 173 cycles | make test (top_latency) |
-| burst of 40 flits at zero skew, PAM4, worst flit | reported only | 85 cycles | make test (top_latency) |
+| latency TX client to RX client, 8 PAM4 lanes, zero skew, no errors, worst slot | 150 cycles | 73 cycles | make test (top_latency) |
+| the same at NRZ | 150 cycles | 128 cycles | make test (top_latency) |
+| the same with every codeword corrected by the decoder, PAM4 | reported only | 148 cycles | make test (top_latency) |
+| burst of 40 flits at zero skew, PAM4, worst flit | reported only | 86 cycles | make test (top_latency) |
 | goodput at 8 PAM4 lanes, 1 uncorrectable codeword in 200 per lane, 1 us complete loop, against error-free | 98% | 67% (A to B), 69% (B to A) | make test (top_goodput) |
 | the same at 1 us and 2 us of lane round trip | reported only | 63% and 78% | make test (top_goodput) |
 | goodput against summed lane capacity, 1, 2, 4 and 8 lanes, PAM4, NRZ and mixed | within 2% | 99.3% to 100.2% | make test (top_goodput_mix) |
