@@ -374,19 +374,19 @@ We size the queue from the merge's worst case:
   still hold their flit when their next one is written six cycles after the
   first. The second entry covers this.
 
-The depth is therefore 2 flits per lane. A cycle model of the merge (slot
-first, then lowest lane, the pairing rules above, codewords back to back on
-every lane) confirms 2 entries for up to four consecutive slot rounds in which
-every lane holds a flit that cannot pair, and for any amount of such traffic
-on up to six lanes. Longer runs on seven or eight lanes need more, 3 entries
-for five rounds and 6 for seven, and without a bound. Eight lanes deliver up
-to 40 flits in 34 cycles, while the resequencer takes one write per bank and
-cycle, and slot-first order makes a lane whose head is an old slot 4 wait
-behind the slot 0 flits of the other lanes. Such traffic needs DATA of one
-bank on nearly every lane for more than four slots in a row, which only a long
-replay run of numbers lost on one lane can produce. It is a limit of the
-merge and the resequencer banks together, and a deeper queue would only delay
-the overflow.
+The depth is therefore 2 flits per lane. A cycle model of the merge
+(scripts/rx_queue_model.py, with slot-first order, the pairing rules above and
+codewords back to back on every lane) gives 2 entries for up to four
+consecutive slot rounds in which every lane holds a flit that cannot pair, and
+for any amount of DATA of one bank on up to six lanes. Longer runs on seven or
+eight lanes need more, 3 entries for five rounds and 6 for seven, and have no
+bound. Eight lanes deliver up to 40 flits in 34 cycles, while the resequencer
+takes one write per bank and cycle, and slot-first order makes a lane whose
+head is an old slot 4 wait behind the slot 0 flits of the other lanes. Such
+traffic needs DATA of one bank on nearly every lane for more than four slots in
+a row, which only a long replay run of numbers lost on one lane can produce. It
+is a limit of the merge and the resequencer banks together, and a deeper queue
+would only delay the overflow.
 
 RAMs and buffers
 ~~~~~~~~~~~~~~~~
@@ -437,7 +437,9 @@ RAMs and buffers
      - flops
 
 The bitmaps (resequencer occupancy, lost set, NAK timers and holdoff vectors)
-are flops as well. The RX lane queues hold 16 kbit over eight lanes and stay
-in flops because each is only two entries deep and is read by the merge in
-every cycle. A RAM of two 1024-bit words per lane would cost more than the
-flops and add a read cycle to the latency path.
+are flops as well. The RX lane queues hold 16 kbit over eight lanes and stay in
+flops because each is only two entries deep and is read by the merge in every
+cycle. A RAM of two 1024-bit words per lane would cost more than the flops and
+add a read cycle to the latency path. The lane assembly registers hold 8.7 kbit
+over eight lanes and are flops as well, because all six words of a flit are
+read in the cycle of its last beat.
