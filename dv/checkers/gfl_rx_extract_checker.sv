@@ -27,7 +27,6 @@ module gfl_rx_lane_checker #(
   // QUEUE LIMITS
   // Occupancy is counted here from the completed flits and the pops. Every
   // completed flit must find a free entry, whether it is kept or not.
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) count <= 0;
     else count <= count + int'(flit_done && kept) - int'(pop && head_valid);
