@@ -43,9 +43,10 @@ Units
      - sequence numbers, window, CRC, weighted deficit dispatch, lane queues,
        slot stages, control flits
    * - Replay buffer
-     - gfl_replay
+     - gfl_replay, gfl_replay_nak
      - 1
-     - flit store, ack retirement, go-back replay, holdoff vectors, ack timeout
+     - flit store, ack retirement, NAK record queue and scan, selective replay,
+       holdoff vectors, ack timeout
    * - Framer and encoder
      - gfl_fec_enc
      - 8
@@ -144,9 +145,9 @@ dec_last beat 33, and the 34 beats of one codeword leave in order in
 consecutive cycles. Codewords leave in arrival order. dec_clean, dec_uncorr
 and dec_corr_count (symbols corrected, 0 to 15, and 0 for an uncorrectable
 codeword) are held on every beat of a codeword. dec_clean is 1 when all its
-syndromes were zero, so the extractor releases each flit of a clean codeword
-as soon as its own beats are out, and holds the flits of any other codeword
-until dec_last. dec_lane_field (the corrected 20-bit lane field) is valid
+syndromes were zero. Because the verdict is known from beat 0, the extractor
+releases every flit as soon as its own beats are out unless dec_uncorr is set,
+and it does not use dec_clean. dec_lane_field (the corrected 20-bit lane field) is valid
 from beat 32. The decoder runs two Chien passes, one that counts roots and one
 that corrects in output order, so an uncorrectable codeword leaves exactly as
 received. A lane soft reset drops everything in flight. The extractor never
@@ -278,13 +279,21 @@ printed by rs_dec_order. The whole path is measured by top_latency.
      - write of a lone flit
      - m_axis_tvalid
      - 3
+   * - gfl_replay
+     - ex_nak_rx_valid, queue empty and nothing in the way
+     - rb_rp_valid for the record's first number
+     - 5
+   * - gfl_replay
+     - ack timeout fires
+     - rb_rp_valid for O
+     - 3
 
 A clean codeword, one whose syndromes are all zero, skips the solver and both
 Chien passes and is read out as soon as the codewords ahead of it have left.
-dec_clean marks it from its first beat out, and the extractor releases each of
-its flits as soon as the flit's own beats are out. Without this a flit in slot
-0 would wait 27 more cycles for dec_last. This fast path is the fix for the
-second review's case 5 (row 16 of the Design review).
+The extractor releases each flit as soon as the flit's own beats are out, for
+a corrected codeword as well, so a flit in slot 0 does not wait 27 more cycles
+for dec_last. This fast path is the fix for the second review's case 5 (row 16
+of the Design review).
 
 The budget below is for a lone flit with zero skew, no lane delay and no
 errors, at an aligner offset other than 0. The worst slot is slot 0 when its
@@ -338,6 +347,151 @@ which is reported and not held to the target. At zero skew up to eight flits,
 one per lane, complete in the same cycle, and the merge takes two per cycle,
 so the burst pass of top_latency measures that case separately.
 
+Replay pipeline
+~~~~~~~~~~~~~~~
+
+gfl_replay keeps the flit store, the acks, the holdoff vectors, the ack
+timeout and the read and output stages. gfl_replay_nak holds the NAK record
+queue, the load mask and the scan, and hands one candidate number per cycle to
+the issue stage. A NAK taken in cycle 0 is offered as a replay in cycle 5:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 72
+
+   * - Cycle
+     - Stage
+     - Work
+   * - 0
+     - record queue
+     - ex_nak_rx_valid writes base[11:5] and the map at the queue tail, or the
+       NAK is dropped when the queue holds 4 records
+   * - 1
+     - load
+     - the head record's map is masked with [O, N) and with
+       hold_now | hold_last, both in map order, into the 512-bit scan register
+   * - 2
+     - scan
+     - find-first over the scan register, the pick goes to the candidate
+       register and its bit is cleared
+   * - 3
+     - issue
+     - the candidate is checked again and read from its bank, or dropped
+   * - 4
+     - read
+     - the RAM returns the flit, which lands in the output queue
+   * - 5
+     - offer
+     - rb_rp_valid, held until gfl_spray takes it
+
+The queue has 4 records because a record scans at one number per cycle and
+NAK flits arrive at most one per cycle, usually with few numbers each, so 4
+covers a burst of NAKs behind one long record. A drop is harmless because the
+far RX NAKs the number again one to two NAK periods later, and CNT_NAK_DROP
+shows it.
+
+The load mask compares every map position with O - base and N - base, and the
+holdoff vectors are rotated into map order by base[9:5] in whole groups of 32,
+so the load is one cycle whatever the record holds. A record with nothing left
+costs that cycle only.
+
+The scan register is 16 groups of 32 bits. Each group has its own prefix OR,
+which gives its first bit and whether it holds two or more. A second prefix OR
+over the 16 group-any bits picks the first group. The pick's number is
+base + 32 x group + bit. Because every group already has its first bit as a
+one-hot, the clear does not wait for the group mux. Whether any bit is left
+after the pick comes from the same prefix terms, so the next record loads in
+the cycle the last bit leaves and records stream back to back.
+
+The issue stage judges the candidate against O after this cycle's acks. Each
+taken ack is compared with the candidate beside the O compare, so the check
+does not wait for the new O. The holdoff bit is read from the vectors as they
+stand in that cycle. A candidate that fails is dropped without a read and the
+scan moves on in the same cycle. A candidate that passes is read unless its
+bank is written by gfl_spray in this cycle or the output queue has no room, and
+then the candidate waits and the scan stalls behind it. Every read sets the
+number's bit in hold_now.
+
+When the ack timer fires, a request to read O is raised in the next cycle and
+goes ahead of the candidate. It waits like a candidate for its bank and for
+room, ignores holdoff, and is dropped if an ack moves O first.
+
+The output queue holds 4 flits, counting reads in flight, which is enough to
+stream one replay per cycle without looking at sp_rb_rp_ready. Port 1 offers
+the second entry so gfl_spray can drain two per cycle.
+
+Requests that meet in the replay pipeline are settled as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Requests
+     - Outcome
+   * - Ack retiring the candidate in the cycle it is due
+     - candidate dropped, no read
+   * - Ack timeout request and candidate
+     - O is read, the candidate waits a cycle
+   * - gfl_spray write and a read in the same bank
+     - write first, the read waits
+   * - Candidate whose number another record read meanwhile
+     - dropped at issue by its holdoff bit
+   * - NAK with 4 records queued, the head loading in the same cycle
+     - dropped and counted
+   * - lc_flush
+     - queue, scan, candidate, timeout request, reads in flight, output
+       queue, holdoff vectors and both timers emptied
+
+RX lane assembly and queues
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Flit k of a codeword starts at codeword bit 1024k, which is bit 0, 64, 128, 32
+or 96 of a beat. Each lane cuts every flit into six 160-bit words and a 64-bit
+tail on the flit's own grid. A word is complete with the beat that holds its
+last bit, and it is taken from a window of that beat and the upper 128 bits of
+the previous one at one of five fixed offsets, one per flit. The word goes into
+the lane's assembly register (960 bits) with a flag that says whether it is
+zero. The tail is taken from the same window with the beat that ends the flit
+(beats 6, 12, 19, 25 and 31). For flits 1, 3 and 4 the sixth word completes
+with that beat as well and goes straight into the queue entry.
+
+A flit enters the lane queue at the edge after its last beat unless its
+codeword is flagged uncorrectable or all its 1024 bits are zero. The zero test
+uses the word flags, so it adds little to the path. There is no full check on
+the write, because the queue depth below makes overflow impossible in the
+cases listed, and a_no_overflow in the extractor's bound checker asserts that
+every completed flit finds a free entry.
+
+We size the queue from the merge's worst case:
+
+* A lane completes a flit at most once every 6 cycles. Flits end at beats 6,
+  12, 19, 25 and 31, the next codeword's first flit ends 9 beats after beat
+  31, and the decoder sends at most one beat per cycle.
+* A flit is at the head of its queue in the cycle after its last beat. The
+  merge takes one flit in every cycle in which any lane holds one, and a second
+  flit in the same cycle when the two can pair.
+* At zero skew all eight lanes complete a flit in the same cycle. At two per
+  cycle the last of them leaves in the fourth cycle, before any lane's next
+  flit, so one entry would do.
+* Two DATA flits in one bank, two NAK flits or two INIT flits cannot pair. A
+  round of eight such flits takes eight cycles, and the two lanes served last
+  still hold their flit when their next one is written six cycles after the
+  first. The second entry covers this.
+
+The depth is therefore 2 flits per lane. A cycle model of the merge
+(scripts/rx_queue_model.py, with slot-first order, the pairing rules above and
+codewords back to back on every lane) gives 2 entries for up to four
+consecutive slot rounds in which every lane holds a flit that cannot pair, and
+for any amount of DATA of one bank on up to six lanes. Longer runs on seven or
+eight lanes need more, 3 entries for five rounds and 6 for seven, and have no
+bound. Eight lanes deliver up to 40 flits in 34 cycles, while the resequencer
+takes one write per bank and cycle, and slot-first order makes a lane whose
+head is an old slot 4 wait behind the slot 0 flits of the other lanes. Such
+traffic needs DATA of one bank on nearly every lane for more than four slots in
+a row, which only a long replay run of numbers lost on one lane can produce. It
+is a limit of the merge and the resequencer banks together, and a deeper queue
+would only delay the overflow.
+
 RAMs and buffers
 ~~~~~~~~~~~~~~~~
 
@@ -370,11 +524,23 @@ RAMs and buffers
      - FIFO
      - flops
    * - replay output stage
-     - 6 flits
+     - 4 flits
      - FIFO
      - flops
+   * - NAK record queue
+     - 4 records of base[11:5] and a 512-bit map, 2076 bits
+     - FIFO
+     - flops
+   * - NAK scan register
+     - 512-bit map, base[11:5] and the candidate number
+     - find-first
+     - flops
+   * - RX lane assembly
+     - one per lane, 6 words of 160 bits and 128 bits of the previous beat
+     - one word per beat
+     - flops
    * - RX lane queues
-     - 8 flits per lane
+     - 2 flits per lane, written at assembly
      - FIFO
      - flops
    * - resequencer output
@@ -383,4 +549,9 @@ RAMs and buffers
      - flops
 
 The bitmaps (resequencer occupancy, lost set, NAK timers and holdoff vectors)
-are flops as well.
+are flops as well. The RX lane queues hold 16 kbit over eight lanes and stay in
+flops because each is only two entries deep and is read by the merge in every
+cycle. A RAM of two 1024-bit words per lane would cost more than the flops and
+add a read cycle to the latency path. The lane assembly registers hold 8.7 kbit
+over eight lanes and are flops as well, because all six words of a flit are
+read in the cycle of its last beat.
