@@ -495,6 +495,13 @@ lists it), when a line of the data does not parse, and when a bin or cover
 property was not hit. It prints every figure and every point it missed, and
 it can list the missed lines and branches (--missed).
 
+Three cover points of the table above are excluded, because no test of this
+testbench can reach them: a window error (rx_drop_kind) and an ack past N-1
+(ack_error) need a peer that breaks the protocol, and the lane models only
+carry flits the far gfl_top sent, and a wrong echo from an UP sender after
+the UP guard (link_state) needs an INIT_GUARD below the round trip. The
+exclusion list gives the reasons in full.
+
 Four cover points are formed from unit ports, where the internal event is not
 visible:
 
@@ -509,6 +516,72 @@ visible:
   counts bad markers when none of these holds.
 * meet_replay_bank is a replay flit taken and a new flit written in the same
   bank in one cycle.
+
+Figures
+~~~~~~~
+
+From one run of make test coverage with seed 1 of every test, before the
+selective replay buffer (gfl_replay_nak.v) and the rebuilt RX lane queues were
+merged. Lines and branches are hit over total, after exclusions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24
+
+   * - Unit
+     - Lines
+     - Branches
+   * - gfl_spray
+     - 131/131, 100%
+     - 111/111, 100%
+   * - gfl_replay
+     - 135/135, 100%
+     - 48/48, 100%
+   * - gfl_fec_enc
+     - 80/80, 100%
+     - 42/44, 95.5%
+   * - gfl_align
+     - 120/120, 100%
+     - 36/38, 94.7%
+   * - gfl_rs_dec
+     - 145/145, 100%
+     - 64/64, 100%
+   * - gfl_rx_extract
+     - 207/207, 100%
+     - 97/98, 99.0%
+   * - gfl_reseq
+     - 45/45, 100%
+     - 42/42, 100%
+   * - gfl_regs
+     - 125/125, 100%
+     - 29/30, 96.7%
+   * - gfl_link_ctrl
+     - 36/36, 100%
+     - 26/28, 92.9%
+   * - gfl_top and wrappers
+     - 3/3, 100%
+     - 10/10, 100%
+   * - block
+     - 1027/1027, 100%
+     - 504/512, 98.4%
+
+Of the test plan's cover points, 274 of 275 bins and cover properties were
+hit, with three bins excluded. The miss is link_state's INIT ignored in the UP
+guard, which top_cover_init_reorder was written to reach, and that test fails
+on an extractor lane queue overflow before it gets there. The branches not
+hit are the saturation of the aligner's no-beat counter and of link control's
+INIT and STATUS timers (over 2^20 cycles), NOBEAT_TIMEOUT 0 acting as 1 at
+the top level, two arms of the framer's output buffer, one arm of the loss
+tree in gfl_rx_loss, and the read of a LANE_TX_DATA counter, which no test
+reads.
+
+Coverage costs the simulations little. The same tests run side by side with
+and without coverage took 1% to 6% more CPU time with it (top_slot_positions,
+top_random_errors and top_apb_regs), and the whole suite takes about 860 s of
+CPU time, so on two cores the runs of make test take about 8 minutes. The
+build of the top-level testbench with coverage took 760 s with two compiler
+jobs on a loaded machine. The build without coverage was not timed under the
+same load.
 
 Tests for coverage
 ~~~~~~~~~~~~~~~~~~
@@ -539,7 +612,11 @@ suite and check what the traffic tests check.
      - B's TX lanes silent past NOBEAT_TIMEOUT and LINKDOWN_TIMEOUT, then back
      - link_state (link-down timeout)
    * - top_cover_init_reorder
-     - INIT_PERIOD 8 and one lane skewed by 48 beats during bring-up
+     - INIT_PERIOD 8 and one lane skewed by 48 beats during bring-up, then
+       traffic
+     - link_state (INIT ignored in the UP guard)
+   * - top_cover_init_skew
+     - the same at INIT_PERIOD 32
      - link_state (INIT ignored in the UP guard)
    * - top_cover_holdoff_skip
      - NAK_PERIOD 300, HOLDOFF_PERIOD 3000, a flit and its first replay lost
