@@ -469,7 +469,7 @@ also printed for each unit, which the report forms from these files:
    * - gfl_spray
      - gfl_spray.v, gfl_spray_\*.v
    * - gfl_replay
-     - gfl_replay.v
+     - gfl_replay.v, gfl_replay_nak.v
    * - gfl_fec_enc
      - gfl_fec_enc.v
    * - gfl_align
@@ -495,16 +495,19 @@ lists it), when a line of the data does not parse, and when a bin or cover
 property was not hit. It prints every figure and every point it missed, and
 it can list the missed lines and branches (--missed).
 
-Three cover points of the table above are excluded, because no test of this
+Three bins of the cover points above are excluded, because no test of this
 testbench can reach them: a window error (rx_drop_kind) and an ack past N-1
 (ack_error) need a peer that breaks the protocol, and the lane models only
 carry flits the far gfl_top sent, and a wrong echo from an UP sender after
 the UP guard (link_state) needs an INIT_GUARD below the round trip. The
 exclusion list gives the reasons in full.
 
-Four cover points are formed from unit ports, where the internal event is not
-visible:
+These cover points are formed from unit ports, where the internal event is
+not visible:
 
+* goback_cause counts a replay started by a NAK when replay offers begin
+  within 32 cycles of a NAK, and a restart when a NAK arrives while replay
+  offers are valid.
 * holdoff_skip is a NAK whose every number the probe saw NAKed, and so
   replayed, less than HOLDOFF_PERIOD cycles before.
 * link_state takes the cause of leaving UP from the soft reset bit or the
