@@ -523,9 +523,8 @@ not visible:
 Figures
 ~~~~~~~
 
-From one run of make test coverage with seed 1 of every test, before the
-selective replay buffer (gfl_replay_nak.v) and the rebuilt RX lane queues were
-merged. Lines and branches are hit over total, after exclusions.
+From one run of make test coverage with seed 1 of every test (58 tests, of
+which 57 passed). Lines and branches are hit over total, after exclusions.
 
 .. list-table::
    :header-rows: 1
@@ -536,10 +535,10 @@ merged. Lines and branches are hit over total, after exclusions.
      - Branches
    * - gfl_spray
      - 131/131, 100%
-     - 111/111, 100%
+     - 110/110, 100%
    * - gfl_replay
-     - 135/135, 100%
-     - 48/48, 100%
+     - 177/177, 100%
+     - 62/62, 100%
    * - gfl_fec_enc
      - 80/80, 100%
      - 42/44, 95.5%
@@ -550,8 +549,8 @@ merged. Lines and branches are hit over total, after exclusions.
      - 145/145, 100%
      - 64/64, 100%
    * - gfl_rx_extract
-     - 207/207, 100%
-     - 97/98, 99.0%
+     - 214/214, 100%
+     - 99/100, 99.0%
    * - gfl_reseq
      - 45/45, 100%
      - 42/42, 100%
@@ -565,24 +564,35 @@ merged. Lines and branches are hit over total, after exclusions.
      - 3/3, 100%
      - 10/10, 100%
    * - block
-     - 1027/1027, 100%
-     - 504/512, 98.4%
+     - 1076/1076, 100%
+     - 520/528, 98.5%
 
-Of the test plan's cover points, 274 of 275 bins and cover properties were
-hit, with three bins excluded. The miss is link_state's INIT ignored in the UP
-guard, which top_cover_init_reorder was written to reach, and that test fails
-on an extractor lane queue overflow before it gets there. The branches not
-hit are the saturation of the aligner's no-beat counter and of link control's
-INIT and STATUS timers (over 2^20 cycles), NOBEAT_TIMEOUT 0 acting as 1 at
-the top level, two arms of the framer's output buffer, one arm of the loss
-tree in gfl_rx_loss, and the read of a LANE_TX_DATA counter, which no test
-reads.
+
+Of the test plan's cover points and the checkers' cover properties, 282 of
+288 were hit, with four excluded, so make coverage fails on these:
+
+* meet_ack_nak, an ack and a NAK for the same number in one cycle.
+* rx_drop_kind's CRC error.
+* Four cover properties of the replay checkers: an ack timeout wanted while
+  a candidate is valid, a held candidate, and a NAK record dropped at a full
+  queue (in gfl_replay_checker and in gfl_replay_nak_checker).
+
+top_cover_init_reorder fails on an extractor lane queue overflow and leaves
+no data. The point it was written for, an INIT ignored in the UP guard, is
+reached by top_cover_init_skew.
+
+The branches not hit are the saturation of the aligner's no-beat counter and
+of link control's INIT and STATUS timers (over 2^20 cycles), NOBEAT_TIMEOUT 0
+acting as 1 at the top level, two arms of the framer's output buffer, one arm
+of the loss tree in gfl_rx_loss, and the read of a LANE_TX_DATA counter, which
+no test reads.
 
 Coverage costs the simulations little. The same tests run side by side with
 and without coverage took 1% to 6% more CPU time with it (top_slot_positions,
 top_random_errors and top_apb_regs), and the whole suite takes about 860 s of
-CPU time, so on two cores the runs of make test take about 8 minutes. The
-build of the top-level testbench with coverage took 760 s with two compiler
+CPU time, so on two cores the runs of make test take about 8 minutes. With
+three simulations at once on this machine the whole of make test coverage,
+builds already done, took 9.5 minutes. The build of the top-level testbench with coverage took 760 s with two compiler
 jobs on a loaded machine. The build without coverage was not timed under the
 same load.
 
