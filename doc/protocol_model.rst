@@ -1,10 +1,10 @@
 Protocol models
 ===============
 
-We checked the link protocol and the replay buffer path with two Murphi
-models before writing their RTL. Both run with ``make model`` (rumur, C
-compiled with ``-O2 -mcx16``), which fails when a model reports an error or
-gives no result within 300 s. The models are in ``model/``.
+We checked the link protocol and the replay pipeline with two Murphi models
+before writing their RTL. Both run with ``make model`` (rumur, C compiled with
+``-O2 -mcx16``), which fails when a model reports an error or gives no result
+within 300 s. The models are in ``model/``.
 
 The link model
 --------------
@@ -83,7 +83,8 @@ depth. The following are not modelled:
   re-init on a wrong echo) are argued, not checked. A run with the echo check
   off reports no error;
 - STATUS flits, lane lock and its loss, and lane add and remove;
-- selective replay (it is in the replay path model);
+- selective replay, which the link model replaces by go-back replay (the
+  replay pipeline model has it);
 - RX backpressure, since the RX client takes a flit as soon as it is in
   order;
 - more than two resets per run, or epochs at reset other than 0, so four soft
@@ -92,35 +93,164 @@ depth. The following are not modelled:
 - NULL and control flits are formed only into an empty lane, and a NULL only
   while either side has unacked data.
 
-The replay path model
----------------------
+The replay pipeline model
+-------------------------
 
-``model/replay_pipe.m`` is cycle by cycle. One rule is one clock, and its
-parameters are the inputs of that cycle: a client write, the numbers an ack
-retires (0 to 2), a NAK record and the lane ready for the replay output. A
-separate rule re-initializes the link. Sizes:
+``model/replay_pipe.m`` follows the TX half of selective replay cycle by cycle,
+from the client beat to the replay buffer read. One ``clock`` rule is one
+cycle, and its parameters are the inputs of that cycle: the flits of a client
+beat (0 to 2), a NAK record, and whether the replay output queue has room for
+a read. Acks, the ack timeout, the end of a holdoff period and a
+re-initialization are rules of their own between two clocks, which is the same
+as taking them at the end of the cycle before. Two acks before one clock are
+two acks in one cycle.
 
-=====================  =====
-item                   value
-=====================  =====
-sequence space         8
-window                 4
-RAM slots              4, by seq mod 4
-banks                  2, by seq[0], 1RW
-replay request queue   2
-read pipeline          RAM read, then one output register
-=====================  =====
+The pipeline is the one in the Interface specification (Replay, Requests that
+meet):
 
-A write and a replay read on the same bank in one cycle let the write go
-first. The window check for a write uses the ack of the same cycle. The
-properties are:
+- tready is a register. It is high while N - O + 2 <= W, taken from N after
+  the beat of the cycle and from O. A beat is numbered in the cycle it is taken
+  and written to slot seq mod 4 two cycles later, and the write has its bank
+  in that cycle.
+- An ack moves O for the next cycle. The holdoff bits of the numbers it
+  retired clear one cycle after that.
+- A NAK record joins a queue of two records, or is dropped when the queue is
+  full.
+- Once the scan register is empty, the head record is loaded into it, masked
+  with [O, N) and both holdoff vectors.
+- The scan moves the lowest remaining position into the candidate register,
+  one number per cycle.
+- The issue stage checks its candidate against O, N and both holdoff vectors
+  in the cycle of the read, and drops it when the check fails. A pending ack
+  timeout goes first and reads O whatever its holdoff. A read waits while its
+  bank is written or the output queue has no room. Every read sets the bit of
+  its number in the this-period vector.
+- At the end of a holdoff period the this-period vector becomes the
+  last-period vector and the this-period vector clears.
 
-- every replayed flit carries the data written at its number and is still
-  unacked in the current session when it is read;
-- no write replaces a flit that is not yet acked;
-- a replay read waits for writes at most two cycles in a row;
-- from every state, the request queue and the read pipeline can drain
-  (rumur liveness). 53,727 states are checked in full.
+N in the load mask and the issue check is the written pointer (sp_next_seq),
+one past the last number written to the replay buffer, and not the ingress N.
+Sizes:
+
+===========================  =======================================
+item                         value
+===========================  =======================================
+sequence space               8
+window                       4
+RAM slots                    4, by seq mod 4
+banks                        2, by seq[0], 1RW
+holdoff vectors              2 of 4 bits, by seq mod 4
+client beat                  1 or 2 flits, written 2 cycles later
+NAK record                   base a multiple of 2, map of 4 numbers
+NAK queue                    2 records
+NAK records queued per run   3
+===========================  =======================================
+
+Ghost state carries the number and lap of every stored flit and of the read
+that set each holdoff bit. The properties are:
+
+- a replay read is of a number in [O, N) as O stands in the cycle of the read,
+  so never of a number already acked, and it returns the flit written at that
+  number in this lap, which is the flit the output queue later offers;
+- a write never replaces a flit that is not yet acked, so it never takes the
+  slot of a waiting read of a live number;
+- the client never gets a number past the window (N - O <= W);
+- a holdoff bit is set only for a number that is unacked, or retired by an ack
+  whose clear is still due. S+4 therefore never inherits the holdoff of S, and
+  a NAKed number is skipped only for its own replay of this or the last
+  period. Every other number a record names leaves the pipeline by a read or
+  because an ack retired it, so nothing is lost;
+- from every state the NAK queue, the scan register, the candidate and a
+  pending timeout can drain (rumur liveness), so nothing deadlocks.
+
+The run fails unless each of these cases is reached: an ack retiring a number
+between its scan and its read, a candidate dropped by holdoff, a read waiting
+for a write to its bank, a new flit written to the slot of a waiting read,
+the ack timeout meeting a scanned number, an ack retiring a number that a
+queued NAK names, a NAK dropped with the queue full and a record loaded across
+the sequence wrap. The model has 895,004 states. The search is complete,
+liveness included, and took 170 to 180 s (about 115 s for the search and the
+rest for liveness) on an eight-core machine shared with other jobs.
+
+Two reductions keep the run within five minutes. Every state is stored
+shifted by an even amount so that N is 0 or 1, with the RAM and the holdoff
+vectors rotated to match. A shift by an even amount changes no bank, NAK base
+parity or order, and ``CANONICAL`` turns it off for readable traces. A queued
+record also drops the numbers an ack retires, which its load would mask
+anyway. This holds because a record waits a few tens of cycles, far less than
+a lap of 4096 numbers.
+
+What the replay pipeline model leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- The output queue and the lanes. Room for a read is a free input in every
+  cycle, so every pattern of lane backpressure is covered, but the queue's
+  credit count is not checked.
+- More than three queued NAK records per run, records naming more than two
+  numbers or two numbers with a gap, and NAKs naming a number that is already
+  acked or not yet written when they arrive. The far RX can't NAK a number
+  before it was sent, and an older number goes the same way as one an ack
+  retires while the record waits.
+- Stale, duplicate and wrong acks, which retire nothing, and acks past the
+  written pointer, which the far RX can't send.
+- The ack timer's count. The timeout is a free event in any cycle where N
+  differs from O, which also covers a timer that kept counting while N = O.
+- Four banks. A two-flit beat holds both of the model's banks, so a read can
+  wait for writes longer than in the product, where it waits at most one
+  cycle. This only adds waiting.
+- The two DOWN cycles of a re-initialization, which the model replaces by one
+  flush of everything, writes and reads in flight included.
+
+Rules the replay pipeline model settled
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With every switch at its adopted value the model found no counterexample.
+Each switch below restores a reading of the rules that the model rejects, and
+the run then fails as shown. Traces were taken with ``CANONICAL`` off.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - switch
+     - case
+     - rule
+   * - ``CHECK_WRITTEN``
+     - Flit 0 is numbered, and the ack timeout fires in the next cycle,
+       because its timer ran while N = O. The issue stage checks O = 0
+       against the ingress N = 1, passes and reads slot 0 a cycle before flit
+       0 is written. The replay carries the flit left there before.
+     - The load mask and the issue check use the written pointer. The ack
+       timer counts only while N differs from O.
+   * - ``RECHECK_WAITING``
+     - Flits 0 and 1 are written and NAKed. Candidate 0 passes its check in
+       a cycle where the output queue has no room, and an ack retires 0 while
+       it waits. The next cycle reads 0 without a new check. Had the wait
+       lasted until flit 4 was written to slot 0, the replay would have
+       carried flit 4 as number 0.
+     - A read that waits is checked again in every cycle, against O, N and
+       holdoff as they stand in the cycle of the read.
+   * - ``READY_SEES_BEAT``
+     - tready is registered from N before the cycle's beat. Beats of 1, 2
+       and 2 flits are taken in three cycles in a row, and N - O reaches 5
+       with W = 4. Two cycles later flit 4 would be written over flit 0,
+       which is not acked.
+     - The tready register is set from N after the beat taken in the same
+       cycle.
+   * - ``INGRESS_MARGIN``
+     - With N - O + 1 <= W, a two-flit beat at N - O = 3 takes N - O to 5.
+     - The margin is the largest beat, 2 flits.
+   * - ``CLEAR_DELAYED``
+     - The ack clears holdoff at the edge where O moves, and a read's set of
+       the same bit in that cycle wins. Flits 0 to 2 are written, the ack
+       timeout reads 0 and an ack retires 0 in the same cycle. Bit 0 stays
+       set after 0 is acked, so a NAK for 4 would be skipped for up to two
+       holdoff periods.
+     - The clear follows O by one cycle, as specified, or wins over a set of
+       the same bit in the same cycle.
+
+None of these cases has a top-level test yet.
+
 
 Rules decided
 -------------
@@ -128,7 +258,10 @@ Rules decided
 These are the rules the models settled. The Interface specification (Link
 protocol) takes them over with two differences. The RX does not know W, so
 rules 8 and 9 use 1024 in its place. The first release does not build the
-INIT in place of NULL of rule 2, which stays an open point there.
+INIT in place of NULL of rule 2, which stays an open point there. Rules 16 to
+19 settle what the Interface specification (TX client, Replay) leaves open:
+which N the replay checks use, a new check for a read that waits, the N that
+the tready register sees and the order of a holdoff clear and set.
 
 #. An INIT payload carries the sender's epoch, an echo-valid bit, the peer
    epoch last seen, and a sender-up bit.
@@ -172,27 +305,45 @@ INIT in place of NULL of rule 2, which stays an open point there.
    when it is formed.
 #. A lost number may be NAKed whenever its RX NAK timer allows, and its timer
    bits clear when E passes it.
-#. A NAK for a number outside [O, N), or for one whose holdoff bit is set, is
-   ignored. Any other NAK and the ack timeout (unacked flits, no replay
-   running) start go-back replay from O. Each replayed number sets its
-   holdoff bit, which the holdoff period and the ack that retires the number
-   clear.
+#. In the link model, a NAK for a number outside [O, N), or for one whose
+   holdoff bit is set, is ignored. Any other NAK and the ack timeout (unacked
+   flits, no replay running) start go-back replay from O. Each replayed
+   number sets its holdoff bit, which the holdoff period and the ack that
+   retires the number clear. The second release replays selectively, by
+   rules 16 to 20.
 #. Re-initialization flushes the list in the architecture and also the
    pending INIT answer, echo-valid, the stored peer epoch, both guard timers,
    the holdoff vectors and the replay request queue.
-#. A queued replay request is checked against every ack in every cycle while
-   it waits, not only at the head of the queue. A request covered by an ack
-   is dropped before it reads the RAM.
-#. The write window check may use the ack of the same cycle. A write to the
-   bank of the request at the head of the queue makes that request wait a
-   cycle.
+#. In the first release's go-back replay path, a queued replay request is
+   checked against every ack in every cycle while it waits, not only at the
+   head of the queue. A request covered by an ack is dropped before it reads
+   the RAM.
+#. In the same path, the write window check may use the ack of the same
+   cycle. A write to the bank of the request at the head of the queue makes
+   that request wait a cycle.
+#. The load mask and the issue check of selective replay take N as the
+   written pointer (sp_next_seq), not the ingress N. The ack timer counts
+   only while N differs from O.
+#. A replay read is checked against O, N and both holdoff vectors in the
+   cycle of the read, and again in every cycle it waits for its bank, for
+   room in the output queue or behind the ack timeout.
+#. s_axis_tready is registered from N after the beat of the same cycle and
+   needs N - O + 2 <= W, the margin being the largest beat.
+#. An ack clears the holdoff bits of the numbers it retires one cycle after O
+   moves. A clear in the cycle O moves must win over a read's set of the same
+   bit.
+#. A NAK record joins the queue at the end of the cycle it arrives in and is
+   loaded in a later cycle, so an ack of the same cycle is applied first.
 
 Counterexamples
 ---------------
 
 Each of these is covered by a top-level test, listed with it in rows 17 to 24
 of the Design review. The switch named with it in the model restores the old
-rule.
+rule. The last two were found by the first release's model of the go-back
+replay path, which the replay pipeline model has replaced, so
+``DROP_COVERED`` is no longer in the model. Their rule lives on as rule 17.
+The replay pipeline model's own cases are listed with it above.
 
 .. list-table::
    :header-rows: 1

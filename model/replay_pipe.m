@@ -2,16 +2,14 @@
 const
   SEQ_SPACE: 8;
   GHOST_SPACE: 16;             -- sequence number and lap
-  HALF_SPACE: 4;
   WINDOW: 4;
   RAM_SLOTS: 4;                -- slot and holdoff bit by seq mod 4
   BANKS: 2;                    -- bank by seq[0], 1RW
   MAP_SIZE: 4;                 -- numbers named by one NAK record
   BASE_STEP: 2;                -- a NAK base is a multiple of this
-  BASES: 4;
   QUEUE_DEPTH: 2;              -- NAK records
   MAX_BEAT: 2;                 -- flits in one client beat
-  NONE: 16;                    -- no flit, or a flit of an earlier session
+  NONE: 16;                    -- holdoff bit clear
   NAK_NONE: 16;                -- no NAK this cycle
   NAK_BUDGET: 3;               -- NAK records queued in one run
 
@@ -21,6 +19,7 @@ const
   RECHECK_WAITING: true;       -- a read that waits is checked again in its read cycle
   READY_SEES_BEAT: true;       -- the registered tready counts this cycle's beat
   INGRESS_MARGIN: 2;           -- tready needs N - O + 2 <= W
+  CLEAR_DELAYED: true;         -- holdoff clears a cycle after O moves, not with it
 
 type
   seq_t: 0..SEQ_SPACE - 1;
@@ -54,7 +53,7 @@ var
   oldest: seq_t;               -- O
   stage1: beat_t;              -- flits numbered last cycle
   stage2: beat_t;              -- flits numbered two cycles ago, written this cycle
-  ram: array [slot_t] of content_t;
+  ram: array [slot_t] of ghost_t;
   queue: array [queue_index_t] of record_t;
   queue_count: queue_count_t;
   scan: record_t;
@@ -64,6 +63,7 @@ var
   holdoff_last: holdoff_t;
   retired: retired_t;          -- numbers the last cycle's acks retired
   naks_left: 0..NAK_BUDGET;    -- ghost
+  read_slot: 0..RAM_SLOTS;     -- bit set by the last clock, only without CLEAR_DELAYED
 
 -- SEQUENCE ARITHMETIC
 function dist(low: seq_t; high: seq_t): distance_t;
@@ -174,8 +174,8 @@ begin
 end;
 
 -- A NAK names one number, or two in a row in one record, each written and
--- unacked when the NAK is taken. A NAK for older numbers only
--- reaches the mask at the load.
+-- unacked when it is taken
+
 function nak_first(nak: 0..NAK_NONE): seq_t;
 begin
   return (oldest + nak / 4) % SEQ_SPACE;
@@ -248,6 +248,9 @@ begin
   clear_candidate();
   timeout_pending := false;
   retired := 0;
+  if !CLEAR_DELAYED then
+    read_slot := RAM_SLOTS;
+  end;
 end;
 
 -- Numbers shift by an even amount without changing banks, NAK bases or the
@@ -260,8 +263,9 @@ begin
   return (c + GHOST_SPACE - shift) % GHOST_SPACE;
 end;
 
--- A queued record keeps only the numbers still unacked, which are the ones its
--- load can take, and its base moves up while its low positions are empty
+-- A queued record drops the numbers an ack retires, which its load would mask
+-- anyway, and its base moves up while its low positions are empty. This
+-- holds while a record waits far less than a lap of the sequence space.
 procedure trim_record(var r: record_t);
 var number: seq_t;
 begin
@@ -288,22 +292,22 @@ end;
 
 procedure normalize();
 var shift: ghost_t;
-    old_ram: array [slot_t] of content_t;
+    old_ram: array [slot_t] of ghost_t;
     old_this: holdoff_t;
     old_last: holdoff_t;
 begin
-  if CANONICAL then
-    for i: queue_index_t do
-      if i < queue_count then
-        trim_record(queue[i]);
-      end;
+  for i: queue_index_t do
+    if i < queue_count then
+      trim_record(queue[i]);
     end;
+  end;
+  if CANONICAL then
     shift := next_ghost - next_ghost % 2;
     old_ram := ram;
     old_this := holdoff_this;
     old_last := holdoff_last;
     for i: slot_t do
-      ram[(i + GHOST_SPACE - shift) % RAM_SLOTS] := shift_content(old_ram[i], shift);
+      ram[(i + GHOST_SPACE - shift) % RAM_SLOTS] := (old_ram[i] + GHOST_SPACE - shift) % GHOST_SPACE;
       holdoff_this[(i + GHOST_SPACE - shift) % RAM_SLOTS] := shift_content(old_this[i], shift);
       holdoff_last[(i + GHOST_SPACE - shift) % RAM_SLOTS] := shift_content(old_last[i], shift);
     end;
@@ -319,6 +323,9 @@ begin
     end;
     if candidate.valid then
       candidate.seq := (candidate.seq + GHOST_SPACE - shift) % SEQ_SPACE;
+    end;
+    if !CLEAR_DELAYED & read_slot < RAM_SLOTS then
+      read_slot := (read_slot + GHOST_SPACE - shift) % RAM_SLOTS;
     end;
   end;
 end;
@@ -341,7 +348,6 @@ ruleset beat: beat_t; nak: 0..NAK_NONE; room: boolean do
   ==>
   var limit: seq_t;
       write_low: seq_t;
-      credit: boolean;
       issued: boolean;
       read_seq: seq_t;
       read_ghost: ghost_t;
@@ -354,14 +360,15 @@ ruleset beat: beat_t; nak: 0..NAK_NONE; room: boolean do
     limit := check_limit();
     write_low := written_seq();
     queue_full := queue_count = QUEUE_DEPTH;
-    credit := room;
     issued := false;
 
     -- ISSUE, the ack timeout first
+    cover "ack timeout and a scanned number in one cycle"
+      timeout_pending & candidate.valid;
     if timeout_pending then
       if oldest = limit then
         timeout_pending := false;
-      elsif credit & !bank_written(oldest) then
+      elsif room & !bank_written(oldest) then
         issued := true;
         read_seq := oldest;
         timeout_pending := false;
@@ -376,13 +383,13 @@ ruleset beat: beat_t; nak: 0..NAK_NONE; room: boolean do
           !in_range(candidate.seq, oldest, limit);
         cover "candidate dropped by holdoff" held(candidate.seq);
         clear_candidate();
-      elsif credit & !bank_written(candidate.seq) then
+      elsif room & !bank_written(candidate.seq) then
         issued := true;
         read_seq := candidate.seq;
         clear_candidate();
       else
         cover "read waits for a write to its bank"
-          credit & bank_written(candidate.seq);
+          room & bank_written(candidate.seq);
         if !RECHECK_WAITING then
           candidate.checked := true;
         end;
@@ -462,9 +469,9 @@ ruleset beat: beat_t; nak: 0..NAK_NONE; room: boolean do
     for k: 0..MAX_BEAT - 1 do
       if k < stage2 then
         number := (write_low + k) % SEQ_SPACE;
-        if ram[slot_of(number)] != NONE then
-          assert !owned(ram[slot_of(number)], 0) "write over a flit not yet acked";
-        end;
+        assert !owned(ram[slot_of(number)], 0) "write over a flit not yet acked";
+        cover "write to the slot of a waiting read"
+          candidate.valid & slot_of(candidate.seq) = slot_of(number);
         ram[slot_of(number)] := ghost_of(number);
       end;
     end;
@@ -480,13 +487,16 @@ ruleset beat: beat_t; nak: 0..NAK_NONE; room: boolean do
 
     -- HOLDOFF, clear the numbers the last cycle retired, then set this read
     for k: 1..WINDOW do
-      if k <= retired then
+      if CLEAR_DELAYED & k <= retired then
         holdoff_this[slot_of((oldest + SEQ_SPACE - k) % SEQ_SPACE)] := NONE;
         holdoff_last[slot_of((oldest + SEQ_SPACE - k) % SEQ_SPACE)] := NONE;
       end;
     end;
     if issued then
       holdoff_this[slot_of(read_seq)] := read_ghost;
+    end;
+    if !CLEAR_DELAYED then
+      read_slot := issued ? slot_of(read_seq) : RAM_SLOTS;
     end;
 
     retired := 0;
@@ -510,6 +520,15 @@ ruleset step: 1..WINDOW do
       & names(queue[queue_count - 1], oldest, (oldest + step) % SEQ_SPACE);
     cover "ack retires the number scanned"
       candidate.valid & in_range(candidate.seq, oldest, (oldest + step) % SEQ_SPACE);
+    if !CLEAR_DELAYED then
+      -- the set of the same cycle wins over the clear
+      for k: 0..WINDOW - 1 do
+        if k < step & slot_of((oldest + k) % SEQ_SPACE) != read_slot then
+          holdoff_this[slot_of((oldest + k) % SEQ_SPACE)] := NONE;
+          holdoff_last[slot_of((oldest + k) % SEQ_SPACE)] := NONE;
+        end;
+      end;
+    end;
     oldest := (oldest + step) % SEQ_SPACE;
     retired := retired + step;
     normalize();
