@@ -90,7 +90,8 @@ Unit interfaces
 Every signal below is synchronous to clk. A signal named after its producer
 (sp\_ from the sprayer, rb\_ from the replay buffer, enc\_, al\_, dec\_, ex\_,
 rs\_, lc\_ and cfg\_) is driven from a register of that unit unless the row
-says otherwise. Per-lane buses are packed with lane 0 in the low bits. Two-port
+says otherwise. Every output port of gfl_top is driven from a register as
+well, because layout gives each port its own external delay. Per-lane buses are packed with lane 0 in the low bits. Two-port
 buses (the replay write, replay read, resequencer write and peer ack ports)
 pack port 0 in the low bits, and port 1 is valid only with port 0. On the
 replay write and replay read ports, port 0 holds the older flit. On the
@@ -100,9 +101,24 @@ need not be the older.
 Flush
 ~~~~~
 
-lc_flush is high for two cycles at every re-initialization, and for a link
-soft reset from the cycle after LINK_CTRL bit 0 rises until two cycles after
-it falls. While it is high, gfl_spray, gfl_replay, gfl_rx_extract and gfl_reseq
+Link control takes every cause of a re-initialization one cycle before it
+acts on it. In that cycle lc_reinit_next is high and the link state, the
+epochs and the INIT and STATUS requests stay as they are. At the next edge the
+side goes DOWN and lc_flush rises. lc_flush is high for two cycles at every
+re-initialization, and for a link soft reset from the cycle after LINK_CTRL bit
+0 rises until two cycles after it falls.
+
+gfl_regs raises cfg_link_rst_set in the access cycle of a write that sets
+LINK_CTRL bit 0, which is the cycle before the bit rises. Link control takes
+it as the cause of the link soft reset. The sprayer and the resequencer use
+cfg_link_rst_set and lc_reinit_next to drop s_axis_tready, the replay and NAK
+ready signals and the replay buffer write, and to load no RX client beat, at
+the edge where the bit or the flush rises. Their outputs therefore leave from
+registers and still never accept a transfer in a link soft reset or a flush.
+Ready signals worked out this way stay low in the first cycle after a flush,
+because the register can't see the flush end coming.
+
+While lc_flush is high, gfl_spray, gfl_replay, gfl_rx_extract and gfl_reseq
 return their link state to the values after rst_n: N = O = E = 0, the
 delivered ack, G, every P and the highest peer ack at 4095, every bitmap,
 timer, queue and pipeline stage empty. A unit accepts nothing from its
@@ -149,8 +165,10 @@ as soon as its own beats are out, and holds the flits of any other codeword
 until dec_last. dec_lane_field (the corrected 20-bit lane field) is valid
 from beat 32. The decoder runs two Chien passes, one that counts roots and one
 that corrects in output order, so an uncorrectable codeword leaves exactly as
-received. A lane soft reset drops everything in flight. The extractor never
-stalls the decoder.
+received. A lane soft reset drops everything in flight. dec_valid leaves
+straight from its flop, so it can still be high in the first cycle of a lane
+soft reset. The extractor, the aligner and the lane counters in gfl_regs give
+cfg_lane_rst priority over it. The extractor never stalls the decoder.
 
 The aligner takes every verdict (dec_valid & dec_last) with dec_uncorr and the
 lane field's codeword count for the uncorrectable-run and count loss rules,
@@ -198,14 +216,19 @@ Replay buffer ports (gfl_spray and gfl_replay)
 
 sp_rb_wr_valid[i] writes sp_rb_wr_flit at sp_rb_wr_seq. Two writes in one cycle
 hold consecutive numbers, so they fall in different banks. gfl_replay takes
-every write. sp_next_seq is one past the last number written to the replay
-buffer, so it trails the ingress N by two cycles, and rb_oldest is O, the
-oldest unacknowledged number. gfl_spray accepts a client beat only when its
+every write. sp_rb_wr_seq and sp_rb_wr_flit are read out of the new-flit
+buffer through a registered pointer, with no other logic after the flops.
+sp_next_seq is G + 1, one past the newest first transmission written into a
+lane queue, so a replay never resends a flit that has not left yet.
+rb_oldest is O, the oldest unacknowledged number. gfl_spray accepts a client beat only when its
 own N and rb_oldest give N - O + 2 <= W.
 
 rb_rp_valid[i], sp_rb_rp_ready[i], rb_rp_seq and rb_rp_flit offer replays in
 order, port 0 first. Port 1 is valid only with port 0, and gfl_spray never
-takes port 1 without port 0. A replay offer, once made, stays until taken or
+takes port 1 without port 0. gfl_spray works out sp_rb_rp_ready a cycle ahead
+from the lanes that will have room for a replay after the edge, so
+sp_rb_rp_ready[0] is high exactly when one such lane is free and
+sp_rb_rp_ready[1] when two are. A replay offer, once made, stays until taken or
 until a flush. The flit is returned exactly as written, and the slot stage sets
 the replay flag.
 
@@ -384,3 +407,18 @@ RAMs and buffers
 
 The bitmaps (resequencer occupancy, lost set, NAK timers and holdoff vectors)
 are flops as well.
+
+The sprayer's new-flit buffer (8 flits, 8 kbit) and its lane queues (2 flits
+per lane, 16 kbit over eight lanes) stay in flops for these reasons.
+
+* The new-flit buffer takes two writes and four reads per cycle (the two
+  oldest flits for dispatch and the two newest for the replay buffer write),
+  and dispatch reads a flit in the cycle after it is written. The wrappers
+  have one port, or one read and one write.
+* A RAM read adds a cycle between the buffer or queue and its reader. A lane
+  queue takes a flit written in the cycle of the slot request at once, and
+  sp_slot_flit must follow enc_slot_req by exactly two cycles.
+* The smallest 256-bit ASAP7 macro, fakeram7_64x256, is 64 entries deep and
+  1,556 um2, and the wrapper builds only 256-deep stores. Eight flits would
+  take four such macros (6,224 um2) against about 4,800 um2 of flops, and one
+  lane queue would use 2 of 64 rows in each of four macros.

@@ -595,10 +595,18 @@ register held in the setup cycle. A write takes effect at the clock edge that
 ends the access cycle.
 
 The register file is in reset while rst_n is asserted and until the second
-rising edge of clk after its release, and pready stays low meanwhile, so no
-transfer completes. A transfer whose setup cycle is the first cycle after that
-completes in its access cycle without a wait state. A transfer must not start
-earlier. A link soft reset or a lane soft reset does not affect APB.
+rising edge of clk after its release. Meanwhile pready, prdata and pslverr
+are 0, so no transfer completes. A transfer whose setup cycle is the first
+cycle after that completes in its access cycle without a wait state.
+
+A transfer that is in progress when the register file is in reset, whether
+it started before or during the reset, waits in its access cycle with pready
+low and is not lost. The first cycle after the reset acts as its setup
+cycle: prdata and pslverr are taken then and driven in the next cycle, in
+which pready is high and the transfer completes. A read therefore returns the
+value the register held in the first cycle after the reset, and prdata and
+pslverr stay 0 until then. A write takes effect at the edge that completes
+it. A link soft reset or a lane soft reset does not affect APB.
 
 pslverr is raised only in an access cycle. It flags an access to an unmapped
 offset, where a read returns 0, and a write to ID or to a status register,
@@ -950,7 +958,11 @@ A re-initialization has one of these causes:
 * a bad INIT taken while UP, once the UP guard has ended,
 * no lane locked for LINKDOWN_TIMEOUT cycles while UP.
 
-Causes in the same cycle make one re-initialization. It increments the epoch
+Causes in the same cycle make one re-initialization. The side goes DOWN two
+cycles after the cycle in which the cause arises (the access cycle of the
+LINK_CTRL write, the cycle a bad INIT is classified, or the cycle the
+link-down timeout expires), and a cause in the cycle between is merged into
+the same re-initialization. It increments the epoch
 mod 4, clears the stored peer epoch, so that LINK_STATUS reads it as 0 with the
 valid bit low, and holds the side DOWN while the link state is flushed. DOWN
 lasts two cycles, or for a link soft reset from the cycle after LINK_CTRL bit

@@ -3,6 +3,7 @@ module gfl_link_ctrl (
     clk,
     rst_n,
     cfg_link_rst,
+    cfg_link_rst_set,
     cfg_init_period,
     cfg_status_period,
     cfg_linkdown_timeout,
@@ -17,6 +18,7 @@ module gfl_link_ctrl (
     lc_link_up,
     lc_link_state,
     lc_flush,
+    lc_reinit_next,
     lc_epoch,
     lc_peer_epoch,
     lc_peer_epoch_valid,
@@ -35,6 +37,7 @@ module gfl_link_ctrl (
   input wire clk;
   input wire rst_n;
   input wire cfg_link_rst;
+  input wire cfg_link_rst_set;  // LINK_CTRL bit 0 rises at the next edge
   input wire [GFL_TIMER_W-1:0] cfg_init_period;
   input wire [GFL_TIMER_W-1:0] cfg_status_period;
   input wire [GFL_TIMER_W-1:0] cfg_linkdown_timeout;
@@ -49,6 +52,7 @@ module gfl_link_ctrl (
   output wire lc_link_up;
   output wire [2-1:0] lc_link_state;
   output wire lc_flush;
+  output wire lc_reinit_next;
   output wire [GFL_EPOCH_W-1:0] lc_epoch;
   output wire [GFL_EPOCH_W-1:0] lc_peer_epoch;
   output wire lc_peer_epoch_valid;
@@ -74,7 +78,7 @@ module gfl_link_ctrl (
   reg [GFL_EPOCH_W-1:0] epoch_q;
   reg [GFL_EPOCH_W-1:0] peer_epoch_q;
   reg peer_valid_q;
-  reg link_rst_q;
+  reg reinit_q;  // a cause was seen, the re-initialization starts at the next edge
 
   // TIMERS
   reg [GFL_TIMER_W-1:0] init_timer_q;  // cycles since the last INIT
@@ -112,23 +116,27 @@ module gfl_link_ctrl (
   // after going UP has passed, since it can be a late copy from a slow lane.
   wire rx_bad = rx_new_epoch || !ex_init_rx_echo_valid || (rx_wrong_echo && ex_init_rx_sender_up);
 
-  wire go_up = init_in_init && rx_echo_ok;
   wire reinit_bad_init = init_in_up && rx_bad && guard_done_q;
   wire answer_init = init_in_up && !rx_bad && !ex_init_rx_sender_up;
 
   // RE-INITIALIZATION
-  wire link_rst_rise = cfg_link_rst && !link_rst_q;
+  // A cause is held for one cycle before the link goes DOWN, so the units
+  // can take their ports down at the same edge from their own registers.
+  // Nothing else moves in that cycle.
   wire reinit_no_lock = in_up && !al_any_locked && (unlocked_timer_q >= cfg_linkdown_timeout);
-  wire reinit = link_rst_rise || reinit_bad_init || reinit_no_lock;
+  wire reinit_cause = !reinit_q && (cfg_link_rst_set || reinit_bad_init || reinit_no_lock);
+  wire reinit = reinit_q;
+  wire hold = reinit_q || reinit_cause;
+  wire go_up = init_in_init && rx_echo_ok && !hold;
 
   // CONTROL FLIT REQUESTS
   wire init_due = (init_timer_q >= cfg_init_period);
   wire answer_wanted = answer_due_q || answer_init;
-  wire init_send = !reinit && init_due && (in_init || (in_up && answer_wanted));
+  wire init_send = !hold && init_due && (in_init || (in_up && answer_wanted));
 
   wire status_due = (status_timer_q >= cfg_status_period);
   wire locked_changed = (ex_local_locked != local_locked_q);
-  wire status_send = !reinit && !in_down && (status_due || locked_changed);
+  wire status_send = !hold && !in_down && (status_due || locked_changed);
 
   // STATE MACHINE
   always @(posedge clk or negedge rst_n) begin
@@ -140,6 +148,7 @@ module gfl_link_ctrl (
       epoch_q        <= {GFL_EPOCH_W{1'b0}};
       peer_epoch_q   <= {GFL_EPOCH_W{1'b0}};
       peer_valid_q   <= 1'b0;
+      reinit_q       <= 1'b0;
       ev_link_up_q   <= 1'b0;
       ev_link_down_q <= 1'b0;
       ev_reinit_q    <= 1'b0;
@@ -147,6 +156,7 @@ module gfl_link_ctrl (
       ev_link_up_q   <= 1'b0;
       ev_link_down_q <= 1'b0;
       ev_reinit_q    <= 1'b0;
+      reinit_q       <= reinit_cause;
 
       if (reinit) begin
         state_q        <= GFL_LINK_DOWN;
@@ -158,7 +168,7 @@ module gfl_link_ctrl (
         peer_valid_q   <= 1'b0;
         ev_reinit_q    <= 1'b1;
         ev_link_down_q <= in_up;
-      end else if (in_down) begin
+      end else if (in_down && !reinit_cause) begin
         if (cfg_link_rst) begin
           flush_left_q <= FLUSH_LAST;
         end else if (flush_left_q != {FLUSH_W{1'b0}}) begin
@@ -167,7 +177,7 @@ module gfl_link_ctrl (
           state_q <= GFL_LINK_INIT;
           flush_q <= 1'b0;
         end
-      end else if (in_init) begin
+      end else if (in_init && !reinit_cause) begin
         if (init_in_init) begin
           peer_epoch_q <= ex_init_rx_epoch;
           peer_valid_q <= 1'b1;
@@ -178,14 +188,6 @@ module gfl_link_ctrl (
           ev_link_up_q <= 1'b1;
         end
       end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      link_rst_q <= 1'b0;
-    end else begin
-      link_rst_q <= cfg_link_rst;
     end
   end
 
@@ -204,7 +206,7 @@ module gfl_link_ctrl (
       init_send_q    <= init_send;
       status_send_q  <= status_send;
       local_locked_q <= ex_local_locked;
-      answer_due_q   <= in_up && !reinit && answer_wanted && !init_send;
+      answer_due_q   <= in_up && !hold && answer_wanted && !init_send;
 
       if (reinit || in_down) begin
         init_timer_q <= TIMER_FULL;
@@ -266,9 +268,8 @@ module gfl_link_ctrl (
   // OUTPUTS
   assign lc_link_up          = link_up_q;
   assign lc_link_state       = state_q;
-  // The soft reset bit flushes in the cycle it is first seen, so no port takes
-  // a transfer once the register write has completed.
-  assign lc_flush            = flush_q || cfg_link_rst;
+  assign lc_flush            = flush_q;
+  assign lc_reinit_next      = reinit_q;
   assign lc_epoch            = epoch_q;
   assign lc_peer_epoch       = peer_epoch_q;
   assign lc_peer_epoch_valid = peer_valid_q;

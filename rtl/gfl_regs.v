@@ -18,6 +18,7 @@ module gfl_regs #(
     cfg_lane_rate,
     cfg_lane_rst,
     cfg_link_rst,
+    cfg_link_rst_set,
     cfg_window,
     cfg_marker_ivl,
     cfg_lock_good,
@@ -88,6 +89,7 @@ module gfl_regs #(
   output wire [NUM_LANES-1:0] cfg_lane_rate;
   output wire [NUM_LANES-1:0] cfg_lane_rst;
   output wire cfg_link_rst;
+  output wire cfg_link_rst_set;  // LINK_CTRL bit 0 rises at the next edge
   output wire [GFL_WINDOW_W-1:0] cfg_window;
   output wire [12-1:0] cfg_marker_ivl;
   output wire [4-1:0] cfg_lock_good;
@@ -337,6 +339,21 @@ module gfl_regs #(
     end
   end
 
+  // SOFT RESET NOTICE
+  // Set in the access cycle of a write that raises LINK_CTRL bit 0, so the
+  // units can drop their ports from their own registers at the edge where
+  // the bit rises.
+  reg link_rst_set_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_rst_set_q <= 1'b0;
+    end else begin
+      link_rst_set_q <= (apb_setup || apb_held) && pwrite && (addr_word == GFL_REG_LINK_CTRL) &&
+          pwdata[GFL_LINK_CTRL_RST_BIT] && !link_rst_q;
+    end
+  end
+
   // CONFIGURATION WRITES
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -471,16 +488,21 @@ module gfl_regs #(
     for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin : g_lane_inc
       localparam integer FIRST = lane * LANE_CNT_FIELDS;
 
+      // The decoder's last beat can still show in the first cycle of a lane
+      // soft reset, and it is not counted.
+      wire lane_cw = ev_lane_cw[lane] && !lane_rst_q[lane];
+      wire lane_uncorr = ev_lane_uncorr[lane] && !lane_rst_q[lane];
+
       assign lane_inc[(FIRST+LANE_CORRECTED)*LANE_INC_W+:LANE_INC_W] =
-          ev_lane_cw[lane] ? ev_lane_corr_count[lane*LANE_INC_W+:LANE_INC_W] : {LANE_INC_W{1'b0}};
+          lane_cw ? ev_lane_corr_count[lane*LANE_INC_W+:LANE_INC_W] : {LANE_INC_W{1'b0}};
       assign lane_inc[(FIRST+LANE_UNCORR)*LANE_INC_W+:LANE_INC_W] = {
-        {(LANE_INC_W - 1) {1'b0}}, ev_lane_uncorr[lane]
+        {(LANE_INC_W - 1) {1'b0}}, lane_uncorr
       };
       assign lane_inc[(FIRST+LANE_LOCK_LOSS)*LANE_INC_W+:LANE_INC_W] = {
         {(LANE_INC_W - 1) {1'b0}}, ev_lane_lock_loss[lane]
       };
       assign lane_inc[(FIRST+LANE_CODEWORDS)*LANE_INC_W+:LANE_INC_W] = {
-        {(LANE_INC_W - 1) {1'b0}}, ev_lane_cw[lane]
+        {(LANE_INC_W - 1) {1'b0}}, lane_cw
       };
     end
   endgenerate
@@ -564,6 +586,7 @@ module gfl_regs #(
   assign cfg_lane_rate        = lane_rate_q;
   assign cfg_lane_rst         = lane_rst_q;
   assign cfg_link_rst         = link_rst_q;
+  assign cfg_link_rst_set     = link_rst_set_q;
   assign cfg_window           = window_cfg_q;
   assign cfg_marker_ivl       = marker_ivl_cfg_q;
   assign cfg_lock_good        = lock_good_q;

@@ -3,6 +3,8 @@ module gfl_reseq (
     clk,
     rst_n,
     lc_flush,
+    lc_reinit_next,
+    cfg_link_rst_set,
     lc_link_up,
     ex_rs_wr_valid,
     ex_rs_wr_seq,
@@ -24,6 +26,8 @@ module gfl_reseq (
   input wire clk;
   input wire rst_n;
   input wire lc_flush;
+  input wire lc_reinit_next;
+  input wire cfg_link_rst_set;
   input wire lc_link_up;
   input wire [2-1:0] ex_rs_wr_valid;
   input wire [2*GFL_SEQ_W-1:0] ex_rs_wr_seq;
@@ -198,15 +202,14 @@ module gfl_reseq (
   reg [GFL_SLOTS-1:0] out_user_q;
   reg [GFL_SEQ_W-1:0] out_last_q;  // highest number in the beat
   reg out_stale_q;  // beat held across a flush
-  reg out_shown_q;  // the beat on the port was offered in the last cycle and not taken
   reg [GFL_SEQ_W-1:0] out_next_q;  // number of the queue head
 
-  // A beat loaded at the edge where a flush starts was never offered, so it is
-  // withdrawn rather than shown as a new offer during the flush.
-  wire out_visible = out_valid_q && (!lc_flush || out_shown_q);
-  wire out_transfer = out_visible && m_axis_tready;
+  // No beat is loaded at the edge where a flush or a link soft reset starts,
+  // so m_axis_tvalid never rises while either is in effect.
+  wire out_stop = lc_flush || lc_reinit_next || cfg_link_rst_set;
+  wire out_transfer = out_valid_q && m_axis_tready;
   wire out_free = !out_valid_q || m_axis_tready;
-  wire out_load_ok = lc_link_up && !lc_flush && out_free;
+  wire out_load_ok = lc_link_up && !out_stop && out_free;
 
   wire [COUNT_W-1:0] load_count = !out_load_ok ? {COUNT_W{1'b0}} :
       (committed >= COUNT_TWO) ? COUNT_TWO : committed;
@@ -259,21 +262,16 @@ module gfl_reseq (
       out_user_q  <= {GFL_SLOTS{1'b0}};
       out_last_q  <= {GFL_SEQ_W{1'b0}};
       out_stale_q <= 1'b0;
-      out_shown_q <= 1'b0;
     end else if (lc_flush) begin
-      out_valid_q <= out_visible && !m_axis_tready;
+      out_valid_q <= out_valid_q && !m_axis_tready;
       out_stale_q <= 1'b1;
-      out_shown_q <= out_visible && !m_axis_tready;
     end else if (out_free) begin
-      out_shown_q <= 1'b0;
       out_valid_q <= (load_count != {COUNT_W{1'b0}});
       if (load_count != {COUNT_W{1'b0}}) begin
         out_user_q  <= (load_count == COUNT_TWO) ? 2'b11 : 2'b01;
         out_last_q  <= out_next_q + {{(GFL_SEQ_W - COUNT_W) {1'b0}}, load_count} - SEQ_ONE;
         out_stale_q <= 1'b0;
       end
-    end else begin
-      out_shown_q <= 1'b1;
     end
   end
 
@@ -311,7 +309,7 @@ module gfl_reseq (
   assign rs_expected = expected_q;
   assign rs_entered = entered_q;
   assign rs_delivered_ack = delivered_ack_q;
-  assign m_axis_tvalid = out_visible;
+  assign m_axis_tvalid = out_valid_q;
   assign m_axis_tdata = out_data_q;
   assign m_axis_tuser = out_user_q;
   assign rs_ev_rx_flits = ev_rx_flits_q;

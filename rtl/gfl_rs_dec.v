@@ -319,6 +319,8 @@ module gfl_rs_dec (
     end
   end
 
-  assign dec_valid = dec_valid_q && !cfg_lane_rst;
+  // A beat can still show in the first cycle of a lane soft reset, where every
+  // consumer gives the reset priority, so dec_valid leaves straight from its flop.
+  assign dec_valid = dec_valid_q;
 
 endmodule

@@ -10,6 +10,8 @@ module gfl_spray #(
     clk,
     rst_n,
     lc_flush,
+    lc_reinit_next,
+    cfg_link_rst_set,
     lc_link_up,
     lc_epoch,
     s_axis_tvalid,
@@ -58,6 +60,8 @@ module gfl_spray #(
   input wire clk;
   input wire rst_n;
   input wire lc_flush;
+  input wire lc_reinit_next;
+  input wire cfg_link_rst_set;
   input wire lc_link_up;
   input wire [GFL_EPOCH_W-1:0] lc_epoch;
   input wire s_axis_tvalid;
@@ -113,6 +117,7 @@ module gfl_spray #(
   wire [              NL-1:0] lane_running;
   wire [              NL-1:0] lane_nak_ok;
   wire [NL*QUEUE_COUNT_W-1:0] lane_count;
+  wire [NL*QUEUE_COUNT_W-1:0] lane_count_next;
   wire [       GFL_SEQ_W-1:0] lane_mark;
   wire [              NL-1:0] data_write;
   wire [              NL-1:0] data_select;
@@ -127,27 +132,30 @@ module gfl_spray #(
   wire [      GFL_FLIT_W-1:0] init_flit;
   wire [      GFL_FLIT_W-1:0] status_flit;
   wire [              NL-1:0] ctrl_busy;
+  wire [              NL-1:0] ctrl_busy_next;
 
   // INGRESS
   gfl_spray_ingress u_ingress (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .lc_flush      (lc_flush),
-      .lc_link_up    (lc_link_up),
-      .lc_epoch      (lc_epoch),
-      .s_axis_tvalid (s_axis_tvalid),
-      .s_axis_tready (s_axis_tready),
-      .s_axis_tdata  (s_axis_tdata),
-      .s_axis_tuser  (s_axis_tuser),
-      .cfg_window    (cfg_window),
-      .rb_oldest     (rb_oldest),
-      .sp_rb_wr_valid(sp_rb_wr_valid),
-      .sp_rb_wr_seq  (sp_rb_wr_seq),
-      .sp_rb_wr_flit (sp_rb_wr_flit),
-      .new_count     (new_count),
-      .new_flit      (new_flit),
-      .new_pop       (new_pop),
-      .sp_ev_tx_flits(sp_ev_tx_flits)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .lc_flush        (lc_flush),
+      .lc_reinit_next  (lc_reinit_next),
+      .cfg_link_rst_set(cfg_link_rst_set),
+      .lc_link_up      (lc_link_up),
+      .lc_epoch        (lc_epoch),
+      .s_axis_tvalid   (s_axis_tvalid),
+      .s_axis_tready   (s_axis_tready),
+      .s_axis_tdata    (s_axis_tdata),
+      .s_axis_tuser    (s_axis_tuser),
+      .cfg_window      (cfg_window),
+      .rb_oldest       (rb_oldest),
+      .sp_rb_wr_valid  (sp_rb_wr_valid),
+      .sp_rb_wr_seq    (sp_rb_wr_seq),
+      .sp_rb_wr_flit   (sp_rb_wr_flit),
+      .new_count       (new_count),
+      .new_flit        (new_flit),
+      .new_pop         (new_pop),
+      .sp_ev_tx_flits  (sp_ev_tx_flits)
   );
 
   // DISPATCH
@@ -157,6 +165,7 @@ module gfl_spray #(
       .clk               (clk),
       .rst_n             (rst_n),
       .lc_flush          (lc_flush),
+      .lc_reinit_next    (lc_reinit_next),
       .cfg_lane_tx_en    (cfg_lane_tx_en),
       .cfg_lane_data_en  (cfg_lane_data_en),
       .cfg_lane_rate     (cfg_lane_rate),
@@ -165,7 +174,9 @@ module gfl_spray #(
       .ex_far_healthy    (ex_far_healthy),
       .enc_slot_req      (enc_slot_req),
       .lane_count        (lane_count),
+      .lane_count_next   (lane_count_next),
       .ctrl_busy         (ctrl_busy),
+      .ctrl_busy_next    (ctrl_busy_next),
       .new_count         (new_count),
       .new_flit          (new_flit),
       .new_pop           (new_pop),
@@ -181,6 +192,7 @@ module gfl_spray #(
       .second_flit       (second_flit),
       .second_replay     (second_replay),
       .lane_mark         (lane_mark),
+      .sp_next_seq       (sp_next_seq),
       .sp_ev_replay_flits(sp_ev_replay_flits),
       .sp_ev_lane_data   (sp_ev_lane_data)
   );
@@ -192,6 +204,7 @@ module gfl_spray #(
       .clk               (clk),
       .rst_n             (rst_n),
       .lc_flush          (lc_flush),
+      .lc_reinit_next    (lc_reinit_next),
       .lc_epoch          (lc_epoch),
       .lc_init_send      (lc_init_send),
       .lc_init_echo_valid(lc_init_echo_valid),
@@ -212,6 +225,7 @@ module gfl_spray #(
       .write_init        (write_init),
       .write_status      (write_status),
       .ctrl_busy         (ctrl_busy),
+      .ctrl_busy_next    (ctrl_busy_next),
       .nak_flit          (nak_flit),
       .init_flit         (init_flit),
       .status_flit       (status_flit),
@@ -243,17 +257,13 @@ module gfl_spray #(
           .second_flit     (second_flit),
           .second_replay   (second_replay),
           .queue_count     (lane_count[lane*QUEUE_COUNT_W+:QUEUE_COUNT_W]),
+          .queue_count_next(lane_count_next[lane*QUEUE_COUNT_W+:QUEUE_COUNT_W]),
           .enc_slot_req    (enc_slot_req[lane]),
           .sp_slot_valid   (sp_slot_valid[lane]),
           .sp_slot_flit    (sp_slot_flit[lane*GFL_FLIT_W+:GFL_FLIT_W])
       );
     end
   endgenerate
-
-  // SENT BOUND
-  // The replay buffer sees N as one past the newest first transmission in a
-  // lane queue, so a go-back never resends a flit that has not left yet.
-  assign sp_next_seq = lane_mark + {{(GFL_SEQ_W - 1) {1'b0}}, 1'b1};
 
 endmodule
 // verilog_format: off

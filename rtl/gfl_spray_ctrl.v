@@ -5,6 +5,7 @@ module gfl_spray_ctrl #(
     clk,
     rst_n,
     lc_flush,
+    lc_reinit_next,
     lc_epoch,
     lc_init_send,
     lc_init_echo_valid,
@@ -25,6 +26,7 @@ module gfl_spray_ctrl #(
     write_init,
     write_status,
     ctrl_busy,
+    ctrl_busy_next,
     nak_flit,
     init_flit,
     status_flit,
@@ -42,6 +44,7 @@ module gfl_spray_ctrl #(
   input wire clk;
   input wire rst_n;
   input wire lc_flush;
+  input wire lc_reinit_next;
   input wire [GFL_EPOCH_W-1:0] lc_epoch;
   input wire lc_init_send;
   input wire lc_init_echo_valid;
@@ -62,6 +65,7 @@ module gfl_spray_ctrl #(
   output wire [NL-1:0] write_init;
   output wire [NL-1:0] write_status;
   output wire [NL-1:0] ctrl_busy;
+  output wire [NL-1:0] ctrl_busy_next;  // ctrl_busy after this edge
   output wire [GFL_FLIT_W-1:0] nak_flit;
   output wire [GFL_FLIT_W-1:0] init_flit;
   output wire [GFL_FLIT_W-1:0] status_flit;
@@ -82,11 +86,12 @@ module gfl_spray_ctrl #(
   reg  [GFL_NAK_MAP_W-1:0] nak_map_q;
   reg  [           NL-1:0] nak_lane_q;  // lane chosen for the pending NAK
   reg  [           NL-1:0] nak_from_q;
+  reg                      nak_ready_q;
 
   wire                     nak_accept = ex_nak_req_valid && sp_nak_req_ready;
   wire                     nak_written = |write_nak;
 
-  assign sp_nak_req_ready = !nak_pending_q && !lc_flush;
+  assign sp_nak_req_ready = nak_ready_q;
 
   always @(posedge clk) begin
     if (nak_accept) begin
@@ -106,25 +111,26 @@ module gfl_spray_ctrl #(
       (nak_choices & (~nak_choices + 1'b1));
   wire nak_keep = nak_pending_q && (|(nak_lane_q & nak_eligible));
 
+  wire nak_pending_step = nak_accept || (nak_pending_q && !nak_written);
+  wire [NL-1:0] nak_lane_step = (!nak_keep || nak_written) ? nak_pick : nak_lane_q;
+  wire nak_pending_next = !lc_flush && nak_pending_step;
+  wire [NL-1:0] nak_lane_next = lc_flush ? {NL{1'b0}} : nak_lane_step;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nak_pending_q <= 1'b0;
       nak_lane_q    <= {NL{1'b0}};
       nak_from_q    <= {NL{1'b1}};
-    end else if (lc_flush) begin
-      nak_pending_q <= 1'b0;
-      nak_lane_q    <= {NL{1'b0}};
-      nak_from_q    <= {NL{1'b1}};
+      nak_ready_q   <= 1'b0;
     end else begin
-      if (nak_accept) begin
-        nak_pending_q <= 1'b1;
+      nak_pending_q <= nak_pending_next;
+      nak_lane_q    <= nak_lane_next;
+      // Ready stays low in the cycle after a flush, since the register can't
+      // see the flush end coming.
+      nak_ready_q   <= !nak_pending_next && !lc_flush && !lc_reinit_next;
+      if (lc_flush) begin
+        nak_from_q <= {NL{1'b1}};
       end else if (nak_written) begin
-        nak_pending_q <= 1'b0;
-      end
-      if (!nak_keep || nak_written) begin
-        nak_lane_q <= nak_pick;
-      end
-      if (nak_written) begin
         nak_from_q <= ~(write_nak | (write_nak - 1'b1));
       end
     end
@@ -133,26 +139,26 @@ module gfl_spray_ctrl #(
   // INIT AND STATUS BROADCAST
   // A pulse marks every running lane. A lane still holding an unsent copy
   // keeps one, which then carries the newer fields.
-  reg  [             NL-1:0] init_pending_q;
-  reg  [             NL-1:0] status_pending_q;
-  reg  [  INIT_FIELDS_W-1:0] init_fields_q;
-  reg  [STATUS_FIELDS_W-1:0] status_fields_q;
+  reg [NL-1:0] init_pending_q;
+  reg [NL-1:0] status_pending_q;
+  reg [INIT_FIELDS_W-1:0] init_fields_q;
+  reg [STATUS_FIELDS_W-1:0] status_fields_q;
 
-  wire                       init_pulse = lc_init_send && !lc_flush;
-  wire                       status_pulse = lc_status_send && !lc_flush;
+  wire init_pulse = lc_init_send && !lc_flush;
+  wire status_pulse = lc_status_send && !lc_flush;
+
+  wire [NL-1:0] init_pending_next = {NL{!lc_flush}} & ((init_pending_q & ~write_init &
+      lane_running) | (lane_running & {NL{init_pulse}}));
+  wire [NL-1:0] status_pending_next = {NL{!lc_flush}} & ((status_pending_q & ~write_status &
+      lane_running) | (lane_running & {NL{status_pulse}}));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       init_pending_q   <= {NL{1'b0}};
       status_pending_q <= {NL{1'b0}};
-    end else if (lc_flush) begin
-      init_pending_q   <= {NL{1'b0}};
-      status_pending_q <= {NL{1'b0}};
     end else begin
-      init_pending_q <= (init_pending_q & ~write_init & lane_running) |
-          (lane_running & {NL{init_pulse}});
-      status_pending_q <= (status_pending_q & ~write_status & lane_running) |
-          (lane_running & {NL{status_pulse}});
+      init_pending_q   <= init_pending_next;
+      status_pending_q <= status_pending_next;
     end
   end
 
@@ -175,6 +181,8 @@ module gfl_spray_ctrl #(
 
   // Lanes kept free of data for a waiting control flit
   assign ctrl_busy = (nak_lane_q & {NL{nak_pending_q}}) | init_pending_q | status_pending_q;
+  assign ctrl_busy_next = (nak_lane_next & {NL{nak_pending_next}}) | init_pending_next |
+      status_pending_next;
 
   // FLIT BODIES
   // The seq field carries the mark, but the CRC is taken with seq zero

@@ -5,6 +5,7 @@ module gfl_spray_dispatch #(
     clk,
     rst_n,
     lc_flush,
+    lc_reinit_next,
     cfg_lane_tx_en,
     cfg_lane_data_en,
     cfg_lane_rate,
@@ -13,7 +14,9 @@ module gfl_spray_dispatch #(
     ex_far_healthy,
     enc_slot_req,
     lane_count,
+    lane_count_next,
     ctrl_busy,
+    ctrl_busy_next,
     new_count,
     new_flit,
     new_pop,
@@ -29,6 +32,7 @@ module gfl_spray_dispatch #(
     second_flit,
     second_replay,
     lane_mark,
+    sp_next_seq,
     sp_ev_replay_flits,
     sp_ev_lane_data
 );
@@ -46,6 +50,7 @@ module gfl_spray_dispatch #(
   input wire clk;
   input wire rst_n;
   input wire lc_flush;
+  input wire lc_reinit_next;
   input wire [NL-1:0] cfg_lane_tx_en;
   input wire [NL-1:0] cfg_lane_data_en;
   input wire [NL-1:0] cfg_lane_rate;
@@ -54,7 +59,9 @@ module gfl_spray_dispatch #(
   input wire [GFL_STATUS_MASK_W-1:0] ex_far_healthy;
   input wire [NL-1:0] enc_slot_req;
   input wire [NL*QUEUE_COUNT_W-1:0] lane_count;
+  input wire [NL*QUEUE_COUNT_W-1:0] lane_count_next;
   input wire [NL-1:0] ctrl_busy;  // lanes held for a waiting control flit
+  input wire [NL-1:0] ctrl_busy_next;
   input wire [BUF_COUNT_W-1:0] new_count;
   input wire [2*GFL_FLIT_W-1:0] new_flit;
   output wire [1:0] new_pop;
@@ -70,6 +77,7 @@ module gfl_spray_dispatch #(
   output wire [GFL_FLIT_W-1:0] second_flit;
   output wire second_replay;
   output wire [GFL_SEQ_W-1:0] lane_mark;  // G
+  output wire [GFL_SEQ_W-1:0] sp_next_seq;  // G + 1
   output wire [1:0] sp_ev_replay_flits;
   output wire [NL-1:0] sp_ev_lane_data;  // DATA written into the lane's queue
 
@@ -119,6 +127,7 @@ module gfl_spray_dispatch #(
   wire [NL-1:0] far_healthy = far_locked & ex_far_healthy[NL-1:0];
   wire [NL-1:0] data_lanes = far_locked & cfg_lane_data_en;
   wire [NL-1:0] data_healthy = data_lanes & ex_far_healthy[NL-1:0];
+  wire [NL-1:0] replay_ok = (|data_healthy) ? data_healthy : data_lanes;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -130,24 +139,26 @@ module gfl_spray_dispatch #(
     end else begin
       running_q   <= running;
       new_ok_q    <= data_lanes;
-      replay_ok_q <= (|data_healthy) ? data_healthy : data_lanes;
+      replay_ok_q <= replay_ok;
       nak_ok_q    <= (|far_healthy) ? far_healthy : far_locked;
       nrz_q       <= cfg_lane_rate;
     end
   end
 
-  assign lane_running   = running_q;
-  assign lane_nak_ok    = nak_ok_q;
+  assign lane_running = running_q;
+  assign lane_nak_ok  = nak_ok_q;
 
   // FREE LANES
   reg     [NL-1:0] room;
+  reg     [NL-1:0] room_next;
   reg     [NL-1:0] empty;
   integer          lane;
 
   always @(*) begin
     for (lane = 0; lane < NL; lane = lane + 1) begin
-      room[lane]  = lane_count[lane*QUEUE_COUNT_W+:QUEUE_COUNT_W] != QUEUE_DEPTH;
-      empty[lane] = lane_count[lane*QUEUE_COUNT_W+:QUEUE_COUNT_W] == {QUEUE_COUNT_W{1'b0}};
+      room[lane]      = lane_count[lane*QUEUE_COUNT_W+:QUEUE_COUNT_W] != QUEUE_DEPTH;
+      room_next[lane] = lane_count_next[lane*QUEUE_COUNT_W+:QUEUE_COUNT_W] != QUEUE_DEPTH;
+      empty[lane]     = lane_count[lane*QUEUE_COUNT_W+:QUEUE_COUNT_W] == {QUEUE_COUNT_W{1'b0}};
     end
   end
 
@@ -166,13 +177,30 @@ module gfl_spray_dispatch #(
   wire [NL-1:0] new_second = tier_pick(new_mask & ~new_first, urgent, credit, from_q);
   wire [NL-1:0] new_after_replay = tier_pick(new_mask & ~replay_first, urgent, credit, from_q);
 
+  // REPLAY READY
+  // Ready is worked out a cycle ahead from the lanes that will be free for a
+  // replay after this edge, so it leaves from a flop and a lane is sure to
+  // be there when the offer is taken. A flush coming or ending holds it low.
+  reg [1:0] ready_q;
+  wire [NL-1:0] replay_next = replay_ok & running & room_next & ~ctrl_busy_next;
+  wire replay_next_two = |(replay_next & (replay_next - 1'b1));
+  wire ready_allowed = !lc_flush && !lc_reinit_next;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= 2'b00;
+    end else begin
+      ready_q <= {ready_allowed && replay_next_two, ready_allowed && (|replay_next)};
+    end
+  end
+
   // ORDER OF SERVICE
   // Replays go ahead of new flits. Each source stays in order, so port 1 and
   // the second new flit move only behind their first.
   wire new_avail0 = new_count != {BUF_COUNT_W{1'b0}};
   wire new_avail1 = new_count > {{(BUF_COUNT_W - 1) {1'b0}}, 1'b1};
-  wire ready0 = |replay_first;
-  wire ready1 = ready0 && (|replay_second);
+  wire ready0 = ready_q[0];
+  wire ready1 = ready_q[1];
   wire take_replay0 = rb_rp_valid[0] && ready0;
   wire take_replay1 = take_replay0 && rb_rp_valid[1] && ready1;
   wire take_new_after = take_replay0 && !take_replay1 && new_avail0 && (|new_after_replay);
@@ -201,23 +229,30 @@ module gfl_spray_dispatch #(
 
   // LANE MARK
   // G follows the newest first transmission written into any lane queue.
+  // The sent bound G + 1 for the replay buffer is kept in its own register.
   reg  [GFL_SEQ_W-1:0] mark_q;
+  reg  [GFL_SEQ_W-1:0] sent_next_q;
   wire [GFL_SEQ_W-1:0] new_seq0 = new_flit0[GFL_HDR_SEQ_LSB+:GFL_SEQ_W];
   wire [GFL_SEQ_W-1:0] new_seq1 = new_flit1[GFL_HDR_SEQ_LSB+:GFL_SEQ_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mark_q <= GFL_SEQ_NONE;
+      sent_next_q <= {GFL_SEQ_W{1'b0}};
     end else if (lc_flush) begin
       mark_q <= GFL_SEQ_NONE;
+      sent_next_q <= {GFL_SEQ_W{1'b0}};
     end else if (take_new1) begin
       mark_q <= new_seq1;
+      sent_next_q <= new_seq1 + 1'b1;
     end else if (take_new0 || take_new_after) begin
       mark_q <= new_seq0;
+      sent_next_q <= new_seq0 + 1'b1;
     end
   end
 
-  assign lane_mark = mark_q;
+  assign lane_mark   = mark_q;
+  assign sp_next_seq = sent_next_q;
 
   // DEFICITS
   // Every lane is topped up to its weight once no lane with room has deficit left.

@@ -3,6 +3,8 @@ module gfl_spray_ingress (
     clk,
     rst_n,
     lc_flush,
+    lc_reinit_next,
+    cfg_link_rst_set,
     lc_link_up,
     lc_epoch,
     s_axis_tvalid,
@@ -32,6 +34,8 @@ module gfl_spray_ingress (
   input wire clk;
   input wire rst_n;
   input wire lc_flush;
+  input wire lc_reinit_next;
+  input wire cfg_link_rst_set;
   input wire lc_link_up;
   input wire [GFL_EPOCH_W-1:0] lc_epoch;
   input wire s_axis_tvalid;
@@ -56,7 +60,7 @@ module gfl_spray_ingress (
   wire [1:0] accept_count = accept ? ({1'b0, s_axis_tuser[0]} + {1'b0, s_axis_tuser[1]}) : 2'd0;
   wire [GFL_SEQ_W-1:0] next_seq_d = next_seq_q + {{(GFL_SEQ_W - 2) {1'b0}}, accept_count};
 
-  assign s_axis_tready = tready_q && lc_link_up && !lc_flush;
+  assign s_axis_tready = tready_q;
 
   // INGRESS STAGE
   reg [              1:0] in_valid_q;
@@ -186,8 +190,12 @@ module gfl_spray_ingress (
   wire window_open_d = ({1'b0, outstanding_d} + WINDOW_BEAT) <= {2'b00, window_eff};
   wire room_d = held_d <= BUF_ROOM_NEEDED;
 
+  // The notices of a coming flush or link soft reset drop tready at the edge
+  // where it starts.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      tready_q <= 1'b0;
+    end else if (lc_reinit_next || cfg_link_rst_set) begin
       tready_q <= 1'b0;
     end else begin
       tready_q <= lc_link_up && !lc_flush && window_open_d && room_d;
@@ -211,12 +219,12 @@ module gfl_spray_ingress (
       rb_wr_valid_q <= 2'b00;
       rb_wr_ptr_q   <= {BUF_PTR_W{1'b0}};
     end else begin
-      rb_wr_valid_q <= in_valid_q;
+      rb_wr_valid_q <= lc_reinit_next ? 2'b00 : in_valid_q;
       rb_wr_ptr_q   <= buf_wr_ptr_q;
     end
   end
 
-  assign sp_rb_wr_valid = rb_wr_valid_q & {2{!lc_flush}};
+  assign sp_rb_wr_valid = rb_wr_valid_q;
   assign sp_rb_wr_seq = {
     rb_wr_flit1[GFL_HDR_SEQ_LSB+:GFL_SEQ_W], rb_wr_flit0[GFL_HDR_SEQ_LSB+:GFL_SEQ_W]
   };

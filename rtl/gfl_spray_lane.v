@@ -20,6 +20,7 @@ module gfl_spray_lane (
     second_flit,
     second_replay,
     queue_count,
+    queue_count_next,
     enc_slot_req,
     sp_slot_valid,
     sp_slot_flit
@@ -51,6 +52,7 @@ module gfl_spray_lane (
   input wire [GFL_FLIT_W-1:0] second_flit;
   input wire second_replay;
   output wire [QUEUE_COUNT_W-1:0] queue_count;
+  output wire [QUEUE_COUNT_W-1:0] queue_count_next;  // count after this edge
   input wire enc_slot_req;
   output wire sp_slot_valid;
   output wire [GFL_FLIT_W-1:0] sp_slot_flit;
@@ -74,6 +76,9 @@ module gfl_spray_lane (
   // a slot of latency on an idle lane.
   wire pop = enc_slot_req && (count_q != {QUEUE_COUNT_W{1'b0}} || write);
   wire clear = lc_flush || !lane_running;
+  wire [QUEUE_COUNT_W-1:0] count_step = (write && !pop) ? count_q + COUNT_ONE :
+      ((pop && !write) ? count_q - COUNT_ONE : count_q);
+  wire [QUEUE_COUNT_W-1:0] count_next = clear ? {QUEUE_COUNT_W{1'b0}} : count_step;
 
   always @(posedge clk) begin
     if (write) begin
@@ -101,15 +106,12 @@ module gfl_spray_lane (
       if (pop) begin
         rd_ptr_q <= !rd_ptr_q;
       end
-      if (write && !pop) begin
-        count_q <= count_q + COUNT_ONE;
-      end else if (pop && !write) begin
-        count_q <= count_q - COUNT_ONE;
-      end
+      count_q <= count_step;
     end
   end
 
   assign queue_count = count_q;
+  assign queue_count_next = count_next;
 
   // SLOT REQUEST STAGE
   reg slot_req_q;

@@ -74,6 +74,7 @@ module gfl_top #(
   wire [               NL-1:0] cfg_lane_rate;
   wire [               NL-1:0] cfg_lane_rst;
   wire                         cfg_link_rst;
+  wire                         cfg_link_rst_set;
   wire [     GFL_WINDOW_W-1:0] cfg_window;
   wire [                 11:0] cfg_marker_ivl;
   wire [                  3:0] cfg_lock_good;
@@ -94,6 +95,7 @@ module gfl_top #(
   wire                         lc_link_up;
   wire [                  1:0] lc_link_state;
   wire                         lc_flush;
+  wire                         lc_reinit_next;
   wire [      GFL_EPOCH_W-1:0] lc_epoch;
   wire [      GFL_EPOCH_W-1:0] lc_peer_epoch;
   wire                         lc_peer_epoch_valid;
@@ -212,6 +214,7 @@ module gfl_top #(
       .cfg_lane_rate       (cfg_lane_rate),
       .cfg_lane_rst        (cfg_lane_rst),
       .cfg_link_rst        (cfg_link_rst),
+      .cfg_link_rst_set    (cfg_link_rst_set),
       .cfg_window          (cfg_window),
       .cfg_marker_ivl      (cfg_marker_ivl),
       .cfg_lock_good       (cfg_lock_good),
@@ -265,6 +268,7 @@ module gfl_top #(
       .clk                  (clk),
       .rst_n                (rst_sync_n),
       .cfg_link_rst         (cfg_link_rst),
+      .cfg_link_rst_set     (cfg_link_rst_set),
       .cfg_init_period      (cfg_init_period),
       .cfg_status_period    (cfg_status_period),
       .cfg_linkdown_timeout (cfg_linkdown_timeout),
@@ -279,6 +283,7 @@ module gfl_top #(
       .lc_link_up           (lc_link_up),
       .lc_link_state        (lc_link_state),
       .lc_flush             (lc_flush),
+      .lc_reinit_next       (lc_reinit_next),
       .lc_epoch             (lc_epoch),
       .lc_peer_epoch        (lc_peer_epoch),
       .lc_peer_epoch_valid  (lc_peer_epoch_valid),
@@ -299,6 +304,8 @@ module gfl_top #(
       .clk               (clk),
       .rst_n             (rst_sync_n),
       .lc_flush          (lc_flush),
+      .lc_reinit_next    (lc_reinit_next),
+      .cfg_link_rst_set  (cfg_link_rst_set),
       .lc_link_up        (lc_link_up),
       .lc_epoch          (lc_epoch),
       .s_axis_tvalid     (s_axis_tvalid),
@@ -488,6 +495,8 @@ module gfl_top #(
       .clk             (clk),
       .rst_n           (rst_sync_n),
       .lc_flush        (lc_flush),
+      .lc_reinit_next  (lc_reinit_next),
+      .cfg_link_rst_set(cfg_link_rst_set),
       .lc_link_up      (lc_link_up),
       .ex_rs_wr_valid  (ex_rs_wr_valid),
       .ex_rs_wr_seq    (ex_rs_wr_seq),

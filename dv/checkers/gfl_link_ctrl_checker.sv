@@ -6,6 +6,7 @@ module gfl_link_ctrl_checker (
     input wire       lc_link_up,
     input wire [1:0] lc_link_state,
     input wire       lc_flush,
+    input wire       lc_reinit_next,
     input wire       flush_q,
     input wire [1:0] lc_epoch,
     input wire       lc_peer_epoch_valid,
@@ -35,8 +36,27 @@ module gfl_link_ctrl_checker (
   else $error("UP without a stored peer epoch");
 
   // FLUSH
-  assert property (@(posedge clk) disable iff (!rst_n) cfg_link_rst |-> lc_flush)
+  // The flush starts one cycle after the bit rises, announced on lc_reinit_next
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      cfg_link_rst
+  ) |-> lc_reinit_next || lc_flush)
+  else $error("link soft reset not announced");
+
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_link_rst && $past(
+      cfg_link_rst
+  ) |-> lc_flush)
   else $error("link soft reset without flush");
+
+  assert property (@(posedge clk) disable iff (!rst_n) lc_reinit_next |=> lc_ev_reinit && !lc_reinit_next)
+  else $error("announced re-initialization did not follow");
+
+  assert property (@(posedge clk) disable iff (!rst_n) lc_ev_reinit |-> $past(lc_reinit_next))
+  else $error("re-initialization without notice");
+
+  assert property (@(posedge clk) disable iff (!rst_n) lc_reinit_next |=> lc_link_state == $past(
+      lc_link_state
+  ) || lc_link_state == GFL_LINK_DOWN)
+  else $error("link state moved during the notice cycle");
 
   assert property (@(posedge clk) disable iff (!rst_n) flush_q == (lc_link_state == GFL_LINK_DOWN))
   else $error("flush and DOWN differ");

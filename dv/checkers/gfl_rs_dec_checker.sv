@@ -148,7 +148,7 @@ module gfl_rs_dec_checker (
       dec_valid && dec_last |=> !dec_valid || dec_first);
 
   a_quiet_in_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) cfg_lane_rst |-> !dec_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_lane_rst |=> !dec_valid);
 
 endmodule
 

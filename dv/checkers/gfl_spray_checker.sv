@@ -5,12 +5,19 @@ module gfl_spray_checker #(
     input wire                   clk,
     input wire                   rst_n,
     input wire                   lc_flush,
+    input wire                   lc_reinit_next,
+    input wire                   cfg_link_rst_set,
     input wire                   lc_link_up,
     input wire                   s_axis_tvalid,
     input wire                   s_axis_tready,
     input wire [         1919:0] s_axis_tdata,
     input wire [            1:0] s_axis_tuser,
     input wire [           10:0] cfg_window,
+    input wire [  NUM_LANES-1:0] cfg_lane_tx_en,
+    input wire [  NUM_LANES-1:0] cfg_lane_data_en,
+    input wire [  NUM_LANES-1:0] cfg_lane_rst,
+    input wire [            7:0] ex_far_locked,
+    input wire [            7:0] ex_far_healthy,
     input wire [            1:0] sp_rb_wr_valid,
     input wire [           23:0] sp_rb_wr_seq,
     input wire [           11:0] sp_next_seq,
@@ -25,7 +32,7 @@ module gfl_spray_checker #(
     input wire [  NUM_LANES-1:0] sp_slot_valid,
     input wire [NUM_LANES*2-1:0] lane_count,
     input wire [  NUM_LANES-1:0] lane_running,
-    input wire [  NUM_LANES-1:0] lane_replay_ok,
+    input wire [  NUM_LANES-1:0] ctrl_busy,
     input wire [  NUM_LANES-1:0] data_write,
     input wire [  NUM_LANES-1:0] data_select,
     input wire [  NUM_LANES-1:0] write_nak,
@@ -71,6 +78,10 @@ module gfl_spray_checker #(
   // READY RULES
   assert property (@(posedge clk) disable iff (!rst_n) lc_flush || !lc_link_up |-> !s_axis_tready)
   else $error("tready high while flushing or link down");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lc_reinit_next || cfg_link_rst_set |=> !s_axis_tready)
+  else $error("tready high at the edge where a flush or link soft reset starts");
 
   assert property (@(posedge clk) disable iff (!rst_n) sp_rb_rp_ready[1] |-> sp_rb_rp_ready[0])
   else $error("replay port 1 ready without port 0");
@@ -181,11 +192,90 @@ module gfl_spray_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) second_new && !first_new |-> first_replay)
   else $error("second write is new while the first is neither new nor a replay");
 
+  // LANE RULES
+  // Eligibility is worked out here from the previous cycle's registers and
+  // far lane masks, since a change applies to flits placed from the next
+  // cycle.
+  logic [NL-1:0] running_p;
+  logic [NL-1:0] locked_p;
+  logic [NL-1:0] healthy_p;
+  logic [NL-1:0] data_en_p;
+
+  always_ff @(posedge clk) begin
+    running_p <= cfg_lane_tx_en & ~cfg_lane_rst;
+    locked_p  <= ex_far_locked[NL-1:0];
+    healthy_p <= ex_far_healthy[NL-1:0];
+    data_en_p <= cfg_lane_data_en;
+  end
+
+  wire [NL-1:0] far_locked_p = running_p & locked_p;
+  wire [NL-1:0] new_rule = far_locked_p & data_en_p;
+  wire [NL-1:0] replay_healthy = new_rule & healthy_p;
+  wire [NL-1:0] replay_rule = (|replay_healthy) ? replay_healthy : new_rule;
+  wire [NL-1:0] nak_healthy = far_locked_p & healthy_p;
+  wire [NL-1:0] nak_rule = (|nak_healthy) ? nak_healthy : far_locked_p;
+  wire [NL-1:0] first_lane = data_write & ~data_select;
+  wire [NL-1:0] second_lane = data_write & data_select;
+  wire [NL-1:0] new_lanes = (first_replay ? '0 : first_lane) | (second_replay ? '0 : second_lane);
+  wire [NL-1:0] replay_lanes = (first_replay ? first_lane : '0) | (second_replay ? second_lane : '0);
+  wire [NL-1:0] has_room;
+  wire [NL-1:0] replay_free = replay_rule & running_p & has_room & ~ctrl_busy;
+  wire replay_free_two = |(replay_free & (replay_free - 1'b1));
+  logic settled_q;  // no flush in this or the last cycle, nor one announced
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settled_q <= 1'b0;
+    end else begin
+      settled_q <= !lc_flush && !lc_reinit_next;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 lane_running == running_p)
+  else $error("running lanes %b, LANE_TX_EN and LANE_RST give %b", lane_running, running_p);
+
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 (new_lanes & ~new_rule) == '0)
+  else $error("new DATA on lanes %b, outside the data lanes %b", new_lanes, new_rule);
+
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 (replay_lanes & ~replay_rule) == '0)
+  else $error("replay on lanes %b, outside the replay lanes %b", replay_lanes, replay_rule);
+
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 (write_nak & ~nak_rule) == '0)
+  else $error("NAK on lanes %b, outside the NAK lanes %b", write_nak, nak_rule);
+
+  // A replay never waits while a lane that may carry it has room, and ready
+  // is never given without such a lane.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ##1 settled_q |-> sp_rb_rp_ready[0] == |replay_free)
+  else $error("replay ready %b with free replay lanes %b", sp_rb_rp_ready, replay_free);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ##1 settled_q |-> sp_rb_rp_ready[1] == replay_free_two)
+  else $error("replay port 1 ready %b with free replay lanes %b", sp_rb_rp_ready, replay_free);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sp_rb_rp_ready[0] |-> !lc_flush && (replay_free != '0))
+  else $error("replay ready without a free replay lane");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rb_rp_valid[0] && sp_rb_rp_ready[0] |-> first_replay && (first_lane != '0))
+  else $error("replay offer taken but not written");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rb_rp_valid[1] && sp_rb_rp_ready[1] |-> second_replay && (second_lane != '0))
+  else $error("replay offer on port 1 taken but not written");
+
   // LANE QUEUES
   genvar lane;
   generate
     for (lane = 0; lane < NL; lane = lane + 1) begin : g_lane
       wire [1:0] count = lane_count[2*lane+:2];
+
+      assign has_room[lane] = count != 2'd2;
+
+      // Flits queued on a lane that stops are discarded
+      assert property (@(posedge clk) disable iff (!rst_n) !lane_running[lane] |=> count == 2'd0)
+      else $error("lane %0d kept flits after it stopped", lane);
 
       assert property (@(posedge clk) disable iff (!rst_n) count <= 2'd2)
       else $error("lane %0d queue count %0d", lane, count);
@@ -200,11 +290,6 @@ module gfl_spray_checker #(
       assert property (@(posedge clk) disable iff (!rst_n)
           data_write[lane] || ctrl_write[lane] |-> lane_running[lane])
       else $error("lane %0d written while not running", lane);
-
-      assert property (@(posedge clk) disable iff (!rst_n)
-          data_write[lane] && (data_select[lane] ? second_replay : first_replay) |->
-          lane_replay_ok[lane])
-      else $error("replay on lane %0d, which is not eligible for replays", lane);
 
       logic [1:0] request_q;  // slot requests one and two cycles back
 
@@ -224,3 +309,99 @@ module gfl_spray_checker #(
 endmodule
 
 bind gfl_spray gfl_spray_checker #(.NUM_LANES(NUM_LANES)) u_chk (.*);
+
+// A waiting NAK keeps a lane that can take it
+module gfl_spray_ctrl_checker #(
+    parameter integer NUM_LANES = 8
+) (
+    input wire                 clk,
+    input wire                 rst_n,
+    input wire                 lc_flush,
+    input wire                 nak_pending_q,
+    input wire [NUM_LANES-1:0] nak_lane_q,
+    input wire [NUM_LANES-1:0] lane_nak_ok,
+    input wire [NUM_LANES-1:0] lane_running,
+    input wire [NUM_LANES-1:0] write_nak
+);
+
+  wire  [NUM_LANES-1:0] eligible = lane_nak_ok & lane_running;
+  logic [NUM_LANES-1:0] eligible_q;
+
+  always_ff @(posedge clk) eligible_q <= eligible;
+
+  // The lane is picked again from the lanes of the last cycle, so a NAK
+  // whose lane stops moves to another lane at once.
+  assert property (@(posedge clk) disable iff (!rst_n || lc_flush)
+      nak_pending_q && (write_nak == '0) && (eligible != '0) |=>
+      $onehot(
+      nak_lane_q
+  ) && ((nak_lane_q & eligible_q) != '0))
+  else $error("waiting NAK holds lane %b, eligible lanes were %b", nak_lane_q, eligible_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(write_nak))
+  else $error("NAK written on lanes %b", write_nak);
+
+endmodule
+
+bind gfl_spray_ctrl gfl_spray_ctrl_checker #(.NUM_LANES(NUM_LANES)) u_chk (.*);
+
+// Weighted deficit round robin of the dispatch
+module gfl_spray_dispatch_checker #(
+    parameter integer NUM_LANES = 8
+) (
+    input wire                 clk,
+    input wire                 rst_n,
+    input wire                 lc_flush,
+    input wire [NUM_LANES-1:0] nrz_q,
+    input wire [NUM_LANES-1:0] new_mask,
+    input wire [NUM_LANES-1:0] urgent,
+    input wire [NUM_LANES-1:0] credit,
+    input wire [NUM_LANES-1:0] new_first,
+    input wire [NUM_LANES-1:0] picked,
+    input wire                 take_new0,
+    input wire                 refill
+);
+
+  // The first new flit goes to a lane whose slot is due with an empty queue,
+  // else to a lane with deficit left, when there is one.
+  assert property (@(posedge clk) disable iff (!rst_n || lc_flush)
+      take_new0 && ((new_mask & urgent) != '0) |-> (new_first & urgent) != '0)
+  else $error("new flit passed over a lane whose slot is due");
+
+  assert property (@(posedge clk) disable iff (!rst_n || lc_flush)
+      take_new0 && ((new_mask & urgent) == '0) && ((new_mask & credit) != '0) |->
+      (new_first & credit) != '0)
+  else $error("new flit went to a lane without deficit while one had some");
+
+  // Between refills a lane is served from its deficit at most its weight
+  // times, 2 for PAM4 and 1 for NRZ.
+  genvar lane;
+  generate
+    for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin : g_lane
+      logic [1:0] used_q;
+      logic [1:0] weight_q;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          used_q   <= 2'd0;
+          weight_q <= 2'd0;
+        end else if (lc_flush) begin
+          used_q   <= 2'd0;
+          weight_q <= 2'd0;
+        end else if (refill) begin
+          used_q   <= 2'd0;
+          weight_q <= nrz_q[lane] ? 2'd1 : 2'd2;
+        end else if (picked[lane] && credit[lane]) begin
+          used_q <= used_q + 2'd1;
+        end
+      end
+
+      assert property (@(posedge clk) disable iff (!rst_n || lc_flush)
+          picked[lane] && credit[lane] |-> used_q < weight_q)
+      else $error("lane %0d served from its deficit more often than its weight", lane);
+    end
+  endgenerate
+
+endmodule
+
+bind gfl_spray_dispatch gfl_spray_dispatch_checker #(.NUM_LANES(NUM_LANES)) u_chk (.*);

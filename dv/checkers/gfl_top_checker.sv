@@ -23,7 +23,9 @@ module gfl_top_checker #(
     input wire [31:0] prdata,
     input wire pready,
     input wire pslverr,
-    input wire irq
+    input wire irq,
+    input wire cfg_link_rst,
+    input wire lc_link_up
 );
 
   // OUTPUTS IN RESET
@@ -63,6 +65,16 @@ module gfl_top_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axis_tvalid |-> !$isunknown(m_axis_tdata) && !$isunknown(m_axis_tuser))
   else $error("m_axis beat unknown");
+
+  // No new RX beat is offered while the link is not UP or in a link soft
+  // reset, and TX beats are refused in a link soft reset from the cycle
+  // after the register write.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cfg_link_rst || !lc_link_up) && !m_axis_tvalid |=> !m_axis_tvalid)
+  else $error("m_axis_tvalid rose while the link was not UP or in a link soft reset");
+
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_link_rst |-> !s_axis_tready)
+  else $error("s_axis_tready high in a link soft reset");
 
   // TX STREAM
   // The testbench source must hold its beat, and tready is never unknown.

@@ -30,6 +30,7 @@ module tb_gls_regs;
   wire [NL-1:0] cfg_lane_rate;
   wire [NL-1:0] cfg_lane_rst;
   wire cfg_link_rst;
+  wire cfg_link_rst_set;
   wire [GFL_WINDOW_W-1:0] cfg_window;
   wire [11:0] cfg_marker_ivl;
   wire [3:0] cfg_lock_good;
@@ -60,13 +61,14 @@ module tb_gls_regs;
   reg [NL-1:0] ev_lane_uncorr;
   reg [NL*5-1:0] ev_lane_corr_count;
   reg [NL-1:0] ev_lane_lock_loss;
+  reg [NL-1:0] ev_lane_tx_data;
   reg ev_link_up;
   reg ev_link_down;
   reg ev_reinit;
   reg [1:0] ev_tx_flits;
   reg [1:0] ev_replay_flits;
   reg ev_nak_tx;
-  reg ev_goback;
+  reg ev_nak_drop;
   reg ev_ack_timeout;
   reg ev_ack_err;
   reg ev_nak_rx;
@@ -95,6 +97,7 @@ module tb_gls_regs;
       .cfg_lane_rate       (cfg_lane_rate),
       .cfg_lane_rst        (cfg_lane_rst),
       .cfg_link_rst        (cfg_link_rst),
+      .cfg_link_rst_set    (cfg_link_rst_set),
       .cfg_window          (cfg_window),
       .cfg_marker_ivl      (cfg_marker_ivl),
       .cfg_lock_good       (cfg_lock_good),
@@ -123,13 +126,14 @@ module tb_gls_regs;
       .ev_lane_uncorr      (ev_lane_uncorr),
       .ev_lane_corr_count  (ev_lane_corr_count),
       .ev_lane_lock_loss   (ev_lane_lock_loss),
+      .ev_lane_tx_data     (ev_lane_tx_data),
       .ev_link_up          (ev_link_up),
       .ev_link_down        (ev_link_down),
       .ev_reinit           (ev_reinit),
       .ev_tx_flits         (ev_tx_flits),
       .ev_replay_flits     (ev_replay_flits),
       .ev_nak_tx           (ev_nak_tx),
-      .ev_goback           (ev_goback),
+      .ev_nak_drop         (ev_nak_drop),
       .ev_ack_timeout      (ev_ack_timeout),
       .ev_ack_err          (ev_ack_err),
       .ev_nak_rx           (ev_nak_rx),
@@ -143,12 +147,13 @@ module tb_gls_regs;
   );
 
   // Every output of the unit, for the known-value check
-  wire [NL*4+1+GFL_WINDOW_W+12+4+4+8+8*GFL_TIMER_W+12+8-1:0] cfg_all = {
+  wire [NL*4+2+GFL_WINDOW_W+12+4+4+8+8*GFL_TIMER_W+12+8-1:0] cfg_all = {
     cfg_lane_tx_en,
     cfg_lane_data_en,
     cfg_lane_rate,
     cfg_lane_rst,
     cfg_link_rst,
+    cfg_link_rst_set,
     cfg_window,
     cfg_marker_ivl,
     cfg_lock_good,
@@ -265,13 +270,14 @@ module tb_gls_regs;
       ev_lane_uncorr = {NL{1'b0}};
       ev_lane_corr_count = {NL * 5{1'b0}};
       ev_lane_lock_loss = {NL{1'b0}};
+      ev_lane_tx_data = {NL{1'b0}};
       ev_link_up = 1'b0;
       ev_link_down = 1'b0;
       ev_reinit = 1'b0;
       ev_tx_flits = 2'd0;
       ev_replay_flits = 2'd0;
       ev_nak_tx = 1'b0;
-      ev_goback = 1'b0;
+      ev_nak_drop = 1'b0;
       ev_ack_timeout = 1'b0;
       ev_ack_err = 1'b0;
       ev_nak_rx = 1'b0;

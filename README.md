@@ -114,7 +114,6 @@ been run.
 - The link model is searched to a depth of 20 rules, not exhaustively, and checks no liveness; doc/protocol_model.rst lists what it leaves out.
 - The protocol model's precaution of sending INIT instead of NULL in empty slots while in INIT is not built; the bounded model found no failure without it.
 - Mutant M13 (aligner) survives its test and is waived as equivalent by reasoning, not by an eqy proof.
-- The 20 mutants of the units tested at the top level (sprayer, replay buffer, extractor, resequencer, registers, link control) have not been run. Each needs its own build of the top-level testbench, about 2.5 GB per compiler job, and a first attempt to run them side by side ran out of memory. They are not in CI, so those units' mutant shares are unmet. Mutant M23 left the table because its line was rewritten.
+- The 20 mutants of the units tested at the top level (sprayer, replay buffer, extractor, resequencer, registers, link control) have not been run. Each needs its own build of the top-level testbench, about 2.5 GB per compiler job, and a first attempt to run them side by side ran out of memory. They are not in CI, so those units' mutant shares are unmet. Mutants M23 and M28 left the table because their lines were rewritten.
 - Coverage and formal targets are not set up yet.
-- Four unit outputs are not driven straight from a register, against the rule in doc/architecture.rst: lc_flush (from the soft reset bit), m_axis_tvalid (withdrawn when a flush starts), dec_valid (gated by the lane soft reset) and sp_rb_rp_ready[1]. All meet timing with over 600 ps to spare.
 - The extractor's lane queues hold 74,000 flops (8 flits of 1024 bits per lane), most of the block's flop area; a RAM would be smaller.
