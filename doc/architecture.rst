@@ -232,6 +232,18 @@ sp_rb_rp_ready[1] when two are. A replay offer, once made, stays until taken or
 until a flush. The flit is returned exactly as written, and the slot stage sets
 the replay flag.
 
+Lane eligibility (gfl_spray)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+gfl_spray registers which lanes run and which may take new DATA, replays and
+NAKs, from LANE_TX_EN, LANE_RST, LANE_DATA_EN, LANE_RATE, ex_far_locked and
+ex_far_healthy. A change therefore applies to flits placed from the cycle
+after the register or mask changes, which is what lets the replay ready be
+worked out a cycle ahead. The queue of a lane that stops is emptied in the
+next cycle, and a flit written in the cycle it stops is discarded with the
+rest. A NAK waiting for a lane takes a new lane from the eligible ones in
+every cycle in which its own lane is not eligible.
+
 Link control signals
 ~~~~~~~~~~~~~~~~~~~~
 
