@@ -960,15 +960,14 @@ A re-initialization has one of these causes:
 
 Causes in the same cycle make one re-initialization. The side goes DOWN two
 cycles after the cycle in which the cause arises (the access cycle of the
-LINK_CTRL write, the cycle a bad INIT is classified, or the cycle the
-link-down timeout expires), and a cause in the cycle between is merged into
-the same re-initialization. It increments the epoch
-mod 4, clears the stored peer epoch, so that LINK_STATUS reads it as 0 with the
-valid bit low, and holds the side DOWN while the link state is flushed. DOWN
-lasts two cycles, or for a link soft reset from the cycle after LINK_CTRL bit
-0 rises until two cycles after it falls, and the side then enters INIT.
-CNT_REINIT counts every re-initialization, link soft resets included. rst_n is
-not a re-initialization.
+LINK_CTRL write, the cycle in which a bad INIT is taken, or the cycle the
+link-down timeout expires), and a cause in the cycle between is merged into the
+same re-initialization. It increments the epoch mod 4, clears the stored peer
+epoch, so that LINK_STATUS reads it as 0 with the valid bit low, and holds the
+side DOWN while the link state is flushed. DOWN lasts two cycles, or for a link
+soft reset from the cycle after LINK_CTRL bit 0 rises until two cycles after it
+falls, and the side then enters INIT. CNT_REINIT counts every
+re-initialization, link soft resets included. rst_n is not a re-initialization.
 
 While DOWN, every slot carries a NULL with mark 4095 and ack 4095.
 

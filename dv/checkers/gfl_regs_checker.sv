@@ -32,6 +32,14 @@ module gfl_regs_checker (
   assert property (@(posedge clk) disable iff (!rst_n) pready |=> pready)
   else $error("wait state inserted");
 
+  // A transfer caught by reset completes in the second cycle after it, and
+  // read data and the error flag stay 0 until then.
+  assert property (@(posedge clk) disable iff (!rst_n) psel && penable && !pready |=> pready)
+  else $error("transfer held by reset did not complete");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !pready |-> prdata == 32'd0 && !pslverr)
+  else $error("prdata or pslverr set before the first access after reset");
+
   // APB
   assert property (@(posedge clk) disable iff (!rst_n) setup |=> psel && penable)
   else $error("APB setup phase not followed by an access phase");
