@@ -101,9 +101,9 @@ need not be the older.
 Flush
 ~~~~~
 
-Link control takes every cause of a re-initialization one cycle before it
-acts on it. In that cycle lc_reinit_next is high and the link state, the
-epochs and the INIT and STATUS requests stay as they are. At the next edge the
+Link control acts on every cause of a re-initialization one cycle after the
+cause arises. In the cycle between, lc_reinit_next is high and the link
+state, the epochs and the INIT and STATUS requests stay as they are. At the next edge the
 side goes DOWN and lc_flush rises. lc_flush is high for two cycles at every
 re-initialization, and for a link soft reset from the cycle after LINK_CTRL bit
 0 rises until two cycles after it falls.
