@@ -92,14 +92,14 @@ gfl_top at eight lanes is about 1.9 M cells and was not run as one design.
 | unit | cells | flops | area um2 | worst slack ps | macros |
 | --- | --- | --- | --- | --- | --- |
 | gfl_rx_extract | 497,117 | 84,361 | 69,708 | 853.9 | none |
-| gfl_spray | 241,762 | 35,336 | 33,404 | 621.6 | none |
+| gfl_spray | 244,250 | 35,367 | 33,629 | 977.0 | none |
 | gfl_replay | 109,698 | 8,908 | 57,250 | 937.2 | 16 fakeram7_256x256 |
 | gfl_rs_dec | 81,533 | 3,997 | 11,892 | 1489.8 | 3 fakeregfile_128x64 |
 | gfl_reseq | 77,442 | 6,868 | 53,682 | 1209.8 | 16 fakeram7_256x256 |
 | gfl_fec_enc | 31,130 | 2,897 | 4,390 | 1700.4 | none |
-| gfl_regs | 10,314 | 1,830 | 1,548 | 1411.4 | none |
+| gfl_regs | 11,882 | 2,087 | 1,787 | 1478.1 | none |
 | gfl_align | 9,869 | 620 | 1,161 | 1232.8 | none |
-| gfl_link_ctrl | 839 | 128 | 124 | 1600.4 | none |
+| gfl_link_ctrl | 825 | 128 | 122 | 1693.7 | none |
 | gfl_top, one lane | 534,439 | 54,888 | 159,051 | 1088.2 | 32 fakeram7_256x256, 3 fakeregfile_128x64 |
 
 Every unit meets the clock. `make gls` runs the gfl_regs netlist in Icarus from
