@@ -93,15 +93,15 @@ gfl_top at eight lanes is about 1.6 M cells and was not run as one design.
 
 | unit | cells | flops | area um2 | worst slack ps | macros |
 | --- | --- | --- | --- | --- | --- |
-| gfl_spray | 241,762 | 35,336 | 33,404 | 621.6 | none |
 | gfl_rx_extract | 211,062 | 35,563 | 30,657 | 920.4 | none |
+| gfl_spray | 244,250 | 35,367 | 33,629 | 977.0 | none |
 | gfl_replay | 109,698 | 8,908 | 57,250 | 937.2 | 16 fakeram7_256x256 |
 | gfl_rs_dec | 81,533 | 3,997 | 11,892 | 1489.8 | 3 fakeregfile_128x64 |
 | gfl_reseq | 77,442 | 6,868 | 53,682 | 1209.8 | 16 fakeram7_256x256 |
 | gfl_fec_enc | 31,130 | 2,897 | 4,390 | 1700.4 | none |
-| gfl_regs | 10,314 | 1,830 | 1,548 | 1411.4 | none |
+| gfl_regs | 11,882 | 2,087 | 1,787 | 1478.1 | none |
 | gfl_align | 9,869 | 620 | 1,161 | 1232.8 | none |
-| gfl_link_ctrl | 839 | 128 | 124 | 1600.4 | none |
+| gfl_link_ctrl | 825 | 128 | 122 | 1693.7 | none |
 | gfl_top, one lane | 534,439 | 54,888 | 159,051 | 1088.2 | 32 fakeram7_256x256, 3 fakeregfile_128x64 |
 
 The gfl_rx_extract row is from `make synth-gfl_rx_extract` after its lane
@@ -119,7 +119,6 @@ been run.
 - The link model is searched to a depth of 20 rules, not exhaustively, and checks no liveness; doc/protocol_model.rst lists what it leaves out.
 - The protocol model's precaution of sending INIT instead of NULL in empty slots while in INIT is not built; the bounded model found no failure without it.
 - Mutant M13 (aligner) survives its test and is waived as equivalent by reasoning, not by an eqy proof.
-- The 18 mutants of the units tested at the top level (sprayer, replay buffer, extractor, resequencer, registers, link control) have not been run. Each needs its own build of the top-level testbench, about 2.5 GB per compiler job, and a first attempt to run them side by side ran out of memory. They are not in CI, so those units' mutant shares are unmet. Mutants M20 and M23 left the table because their lines were rewritten.
+- The 18 mutants of the units tested at the top level (sprayer, replay buffer, extractor, resequencer, registers, link control) have not been run. Each needs its own build of the top-level testbench, about 2.5 GB per compiler job, and a first attempt to run them side by side ran out of memory. They are not in CI, so those units' mutant shares are unmet. Mutants M20, M23 and M28 left the table because their lines were rewritten.
 - Coverage and formal targets are not set up yet.
-- Four unit outputs are not driven straight from a register, against the rule in doc/architecture.rst: lc_flush (from the soft reset bit), m_axis_tvalid (withdrawn when a flush starts), dec_valid (gated by the lane soft reset) and sp_rb_rp_ready[1]. All meet timing with over 600 ps to spare.
 - The RX lane queues are two flits deep. They hold when the merge can pair flits and for up to four slot rounds in a row in which every lane holds a flit that cannot pair (DATA of one bank, NAK or INIT), but not for longer runs of DATA of one bank on seven or eight lanes, which a long replay of numbers lost on one lane can come close to (doc/architecture.rst, RX lane assembly and queues). The bound checker's a_no_overflow reports such a case, and no test drives one.
