@@ -17,6 +17,7 @@ LINT_BUILDS := rtl/gfl_top.f
 
 -include $(sort $(wildcard dv/*/tests.mk))
 -include model/model.mk
+-include formal/formal.mk
 -include syn/synth.mk
 
 .PHONY: all lint test elab model mutants clean $(TESTS)
