@@ -372,6 +372,128 @@ and the testbench. Each must be hit by at least one test of the suite.
    * - meet_w1c
      - a W1C write in the cycle its event sets the same bit
 
+Formal proofs
+-------------
+
+make formal runs one SymbiYosys proof per .sby file in formal/ and prints a
+line per proof with its result, engine, depth and run time. A proof that fails,
+ends undecided, gives no result within 600 s or cannot start because a tool is
+missing fails the target. Each harness in formal/ wraps one unit, limits its
+inputs to what the neighbouring units guarantee and holds its properties under
+FORMAL. The same properties are written as concurrent assertions in the
+dv/checkers/gfl_*_formal_checker.sv files, which the top-level testbench binds
+at full size, so that the input limits the proofs assume are also checked
+there against the real neighbours.
+
+Sizes and data
+~~~~~~~~~~~~~~
+
+The proofs read the shipped RTL. Where a unit is too large to prove as built,
+it is read with a copy of gfl_defs.vh that formal/small_defs.py writes into
+the build folder with a few constants reduced, and no other change.
+
+* The resequencer proofs use 5-bit sequence numbers, so 32 numbers, an 8-flit
+  window in four banks of two, and a 6-bit payload. The window sits in the low
+  bits of the number below the two distance bits, as at full size.
+* The link control proof uses 4-bit timers, with every configuration value
+  from 0 to 15 held constant during a run.
+* The new-flit buffer proof uses 72-bit flits with an 8-bit payload and a
+  stand-in CRC engine that returns zero, because no property reads the CRC.
+* The lane queue proof runs at full size.
+
+Data is followed by marking it. Every payload carries its own number (or, in
+the lane queue, the count of earlier writes) in its low bits, and the
+resequencer and new-flit buffer proofs also follow one freely chosen number,
+held constant, whose payload has a free bit. Properties on order and loss are
+stated on the marks, and a swapped, stale or overwritten flit shows as a wrong
+mark.
+
+Some harnesses add helper invariants that name internal registers (for
+example the resequencer's read stage and output buffer) so that induction
+closes. They are proven with the rest but are not part of the checked
+behaviour.
+
+Proofs
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 20 20
+
+   * - Proof
+     - Properties
+     - Engine and depth
+     - Run time
+   * - reseq_window
+     - Flits leave in number order, each once, and only numbers that were
+       entered. The next number leaves within 6 cycles once it is entered,
+       the link is UP, the client is ready and no write arrives. At most 6
+       flits wait between E and the client. The duplicate and window-error
+       counts follow the Resequencer window table, the delivered ack is the
+       last number delivered (4095 after a flush), and a beat on the port is
+       held until taken.
+     - smtbmc (yices), k-induction, k = 10
+     - 11 s
+   * - reseq_data
+     - The above, and every slot carries the payload written for its number,
+       so a duplicate or an out-of-window write never overwrites a stored
+       flit.
+     - smtbmc (yices), k-induction, k = 10
+     - 39 s
+   * - link_ctrl
+     - UP only after an INIT with a valid echo of the current epoch, taken in
+       INIT after the init guard and after the last re-initialization. Each
+       trigger (a rise of the soft reset bit, a bad INIT after the UP guard, no
+       lane locked for LINKDOWN_TIMEOUT) is followed in the next cycle by DOWN
+       with a flush, the epoch stepped and the peer epoch cleared, and by INIT
+       within 3 cycles of the trigger or of the soft reset bit falling, never
+       passing through UP. In INIT an INIT flit is requested at least every
+       INIT_PERIOD + 2 cycles.
+     - abc pdr, unbounded
+     - 4 s
+   * - spray_lane
+     - The lane queue count follows a reference queue and never exceeds 2, a
+       slot request that finds a flit (one written in the same cycle included)
+       gets it two cycles later, and flits leave in the order written.
+     - abc pdr, unbounded
+     - 14 s
+   * - spray_ingress
+     - The new-flit buffer never holds more than 8 flits, offers its flits to
+       dispatch in number order, writes them to the replay buffer in number
+       order with port 0 first, and keeps each client payload with its number.
+       The client is offered tready only while UP and not flushing, and N - O
+       never exceeds the window.
+     - smtbmc (bitwuzla), k-induction, k = 4
+     - 50 s
+
+The timing convention for the UP guard is read loosely in link_ctrl: a bad
+INIT counts as a trigger only from the cycle after INIT_GUARD cycles of UP, so
+that either reading of the first guarded cycle passes.
+
+Input limits
+~~~~~~~~~~~~
+
+Every harness applies rst_n once at the start and not again. The further
+limits, each checked by the matching bound checker in the top-level
+testbench, are these:
+
+* resequencer: the two write ports never address the same bank in one cycle
+  (the extractor's rule), and progress is only required in cycles with no
+  write, because a write to the bank being read holds the read back,
+* lane queue: at most one of write_nak, write_init, write_status and
+  data_write per cycle, and no write while the queue holds 2 flits,
+* new-flit buffer: dispatch takes no more flits than are waiting, and the
+  replay buffer's oldest number moves only forward, never past N, and is 0
+  after a flush.
+
+What is not proven
+~~~~~~~~~~~~~~~~~~
+
+The decoder's codeword queue, verdict order and latency, the replay buffer
+and its output queue are not proven yet. The sprayer's write rules for the
+lane queues and the replay buffer's rule for O are checked only by the bound
+checkers in simulation, not proven.
+
 Measured targets
 ----------------
 

@@ -6,7 +6,8 @@ FORMAL_PROOFS := \
 	reseq_window \
 	reseq_data \
 	link_ctrl \
-	spray_lane
+	spray_lane \
+	spray_ingress
 
 .PHONY: formal
 

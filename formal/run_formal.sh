@@ -11,8 +11,10 @@ for tool in sby yosys yosys-abc yosys-smtbmc yices-smt2 python3; do
   fi
 done
 
-mkdir -p "$build/small"
-python3 formal/small_defs.py small rtl/include/gfl_defs.vh "$build/small/gfl_defs.vh" || exit 1
+for profile in small narrow; do
+  mkdir -p "$build/$profile"
+  python3 formal/small_defs.py $profile rtl/include/gfl_defs.vh "$build/$profile/gfl_defs.vh" || exit 1
+done
 export FORMAL_DEFS=$build
 
 # ENGINE AND DEPTH FROM THE .sby FILE
@@ -52,6 +54,6 @@ for name in "$@"; do
     result="FAIL ($(grep -o 'DONE ([A-Z]*' "$build/$name.log" | tail -1 | sed 's/DONE (//'), see $build/$name.log)"
     status=1
   fi
-  printf 'formal: %-14s %-5s %-14s %-34s %4d s\n' "$name" "$result" "$engine" "$how" "$seconds"
+  printf 'formal: %-14s %-5s %-16s %-32s %4d s\n' "$name" "$result" "$engine" "$how" "$seconds"
 done
 exit $status

@@ -22,20 +22,12 @@ PROFILES = {
         "GFL_CLIENT_W": "12",
         "GFL_TIMER_W": "4",
     },
-    "tiny": {
-        "GFL_SEQ_W": "4",
-        "GFL_SEQ_SPACE": "16",
-        "GFL_WINDOW_MAX": "4",
-        "GFL_WINDOW_W": "3",
-        "GFL_WIN_IDX_W": "2",
-        "GFL_BANKS": "2",
-        "GFL_BANK_W": "1",
-        "GFL_BANK_DEPTH": "2",
-        "GFL_BANK_ADDR_W": "1",
-        "GFL_SEQ_NONE": "4'hf",
-        "GFL_PAYLOAD_W": "5",
-        "GFL_CLIENT_W": "10",
-        "GFL_TIMER_W": "4",
+    "narrow": {
+        "GFL_FLIT_W": "72",
+        "GFL_PAYLOAD_W": "8",
+        "GFL_CRC_DATA_W": "40",
+        "GFL_CRC_LSB": "40",
+        "GFL_CLIENT_W": "16",
     },
 }
 
