@@ -376,7 +376,8 @@ Formal proofs
 -------------
 
 make formal runs one SymbiYosys proof per .sby file in formal/ and prints a
-line per proof with its result, engine, depth and run time. A proof that fails,
+line per proof with its result, engine, depth and run time. The run times
+below are from one run on a shared machine, about 4 minutes in all. A proof that fails,
 ends undecided, gives no result within 600 s or cannot start because a tool is
 missing fails the target. Each harness in formal/ wraps one unit, limits its
 inputs to what the neighbouring units guarantee and holds its properties under
@@ -399,6 +400,11 @@ the build folder with a few constants reduced, and no other change.
   from 0 to 15 held constant during a run.
 * The new-flit buffer proof uses 72-bit flits with an 8-bit payload and a
   stand-in CRC engine that returns zero, because no property reads the CRC.
+* The decoder proof uses 6-beat codewords, 5 solver iterations and 24-bit
+  beats, and replaces the syndrome, solver, root count and correction stages
+  by stand-ins (formal/gfl_rs_dec_open.v) that keep each stage's control and
+  timing as in the RTL and leave its arithmetic open. The clean flag and the
+  verdict of each codeword come from parity bits of its beats.
 * The lane queue proof runs at full size.
 
 Data is followed by marking it. Every payload carries its own number (or, in
@@ -433,13 +439,13 @@ Proofs
        last number delivered (4095 after a flush), and a beat on the port is
        held until taken.
      - smtbmc (yices), k-induction, k = 10
-     - 11 s
+     - 20 s
    * - reseq_data
      - The above, and every slot carries the payload written for its number,
        so a duplicate or an out-of-window write never overwrites a stored
        flit.
      - smtbmc (yices), k-induction, k = 10
-     - 39 s
+     - 60 s
    * - link_ctrl
      - UP only after an INIT with a valid echo of the current epoch, taken in
        INIT after the init guard and after the last re-initialization. Each
@@ -450,7 +456,7 @@ Proofs
        passing through UP. In INIT an INIT flit is requested at least every
        INIT_PERIOD + 2 cycles.
      - abc pdr, unbounded
-     - 4 s
+     - 5 s
    * - spray_lane
      - The lane queue count follows a reference queue and never exceeds 2, a
        slot request that finds a flit (one written in the same cycle included)
@@ -464,7 +470,17 @@ Proofs
        The client is offered tready only while UP and not flushing, and N - O
        never exceeds the window.
      - smtbmc (bitwuzla), k-induction, k = 4
-     - 50 s
+     - 40 s
+   * - rs_dec
+     - The codeword queue never holds more than 4 codewords. A correcting
+       codeword's first read finds the buffer read idle and no clean
+       codeword starting. Codewords leave as 34 beats (6 at the proof's
+       size) back to back with the first and last beats marked, one per whole
+       codeword in arrival order, each with its own verdict, the first beat
+       no later than PAR_SYMS + CW_BEATS + 10 cycles (74 at full size) after
+       the last beat in.
+     - smtbmc (yices), bounded, depth 28
+     - 94 s
 
 The timing convention for the UP guard is read loosely in link_ctrl: a bad
 INIT counts as a trigger only from the cycle after INIT_GUARD cycles of UP, so
@@ -484,13 +500,16 @@ testbench, are these:
   data_write per cycle, and no write while the queue holds 2 flits,
 * new-flit buffer: dispatch takes no more flits than are waiting, and the
   replay buffer's oldest number moves only forward, never past N, and is 0
-  after a flush.
+  after a flush,
+* decoder: no lane soft reset after rst_n, which the bound checker does not
+  need.
 
 What is not proven
 ~~~~~~~~~~~~~~~~~~
 
-The decoder's codeword queue, verdict order and latency, the replay buffer
-and its output queue are not proven yet. The sprayer's write rules for the
+The decoder proof is bounded. Neither abc pdr nor k-induction closed it within
+a few minutes, at full or reduced size, and no counterexample was found. The
+replay buffer and its output queue are not proven yet. The sprayer's write rules for the
 lane queues and the replay buffer's rule for O are checked only by the bound
 checkers in simulation, not proven.
 

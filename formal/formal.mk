@@ -7,7 +7,8 @@ FORMAL_PROOFS := \
 	reseq_data \
 	link_ctrl \
 	spray_lane \
-	spray_ingress
+	spray_ingress \
+	rs_dec
 
 .PHONY: formal
 

@@ -11,7 +11,7 @@ for tool in sby yosys yosys-abc yosys-smtbmc yices-smt2 python3; do
   fi
 done
 
-for profile in small narrow; do
+for profile in small narrow decoder; do
   mkdir -p "$build/$profile"
   python3 formal/small_defs.py $profile rtl/include/gfl_defs.vh "$build/$profile/gfl_defs.vh" || exit 1
 done
@@ -51,7 +51,8 @@ for name in "$@"; do
     result="FAIL (no result in $timeout_s s)"
     status=1
   else
-    result="FAIL ($(grep -o 'DONE ([A-Z]*' "$build/$name.log" | tail -1 | sed 's/DONE (//'), see $build/$name.log)"
+    verdict=$(grep -o 'DONE ([A-Z]*' "$build/$name.log" | tail -1 | sed 's/DONE (//')
+    result="FAIL (${verdict:-no verdict}, see $build/$name.log)"
     status=1
   fi
   printf 'formal: %-14s %-5s %-16s %-32s %4d s\n' "$name" "$result" "$engine" "$how" "$seconds"

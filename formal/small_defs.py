@@ -22,6 +22,12 @@ PROFILES = {
         "GFL_CLIENT_W": "12",
         "GFL_TIMER_W": "4",
     },
+    "decoder": {
+        "GFL_BEAT_W": "24",
+        "GFL_PAR_SYMS": "5",
+        "GFL_CW_BEATS": "6",
+        "GFL_PAR_BEAT": "4",
+    },
     "narrow": {
         "GFL_FLIT_W": "72",
         "GFL_PAYLOAD_W": "8",
