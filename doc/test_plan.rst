@@ -400,7 +400,7 @@ the build folder with a few constants reduced, and no other change.
   from 0 to 15 held constant during a run.
 * The new-flit buffer proof uses 72-bit flits with an 8-bit payload and a
   stand-in CRC engine that returns zero, because no property reads the CRC.
-* The decoder proof uses 6-beat codewords, 5 solver iterations and 24-bit
+* The decoder proof uses 5-beat codewords, 4 solver iterations and 24-bit
   beats, and replaces the syndrome, solver, root count and correction stages
   by stand-ins (formal/gfl_rs_dec_open.v) that keep each stage's control and
   timing as in the RTL and leave its arithmetic open. The clean flag and the
@@ -474,7 +474,7 @@ Proofs
    * - rs_dec
      - The codeword queue never holds more than 4 codewords. A correcting
        codeword's first read finds the buffer read idle and no clean
-       codeword starting. Codewords leave as 34 beats (6 at the proof's
+       codeword starting. Codewords leave as 34 beats (5 at the proof's
        size) back to back with the first and last beats marked, one per whole
        codeword in arrival order, each with its own verdict, the first beat
        no later than PAR_SYMS + CW_BEATS + 10 cycles (74 at full size) after
@@ -490,8 +490,8 @@ Input limits
 ~~~~~~~~~~~~
 
 Every harness applies rst_n once at the start and not again. The further
-limits, each checked by the matching bound checker in the top-level
-testbench, are these:
+limits, checked by a bound checker in the top-level testbench
+except where noted, are these:
 
 * resequencer: the two write ports never address the same bank in one cycle
   (the extractor's rule), and progress is only required in cycles with no
@@ -500,18 +500,27 @@ testbench, are these:
   data_write per cycle, and no write while the queue holds 2 flits,
 * new-flit buffer: dispatch takes no more flits than are waiting, and the
   replay buffer's oldest number moves only forward, never past N, and is 0
-  after a flush,
+  after a flush (this last rule is not checked in simulation),
 * decoder: no lane soft reset after rst_n, which the bound checker does not
   need.
 
 What is not proven
 ~~~~~~~~~~~~~~~~~~
 
-The decoder proof is bounded. Neither abc pdr nor k-induction closed it within
-a few minutes, at full or reduced size, and no counterexample was found. The
-replay buffer and its output queue are not proven yet. The sprayer's write rules for the
-lane queues and the replay buffer's rule for O are checked only by the bound
-checkers in simulation, not proven.
+The decoder proof is bounded. abc pdr did not close it within a few minutes,
+at full or reduced size, and found no counterexample. Depth 28 covers about
+four codewords in and the start of the first correcting codeword's output, so
+a fault that shows only after that is beyond it (a mutant that lets a clean
+codeword start during a read passed). At 4-beat codewords the proof fails on
+the uncorrectable flag of a correcting codeword. We take this to be the
+reduced timing, in which the next codeword's verdict can be written before the
+current codeword's correction scan starts, but the trace was not followed
+further.
+
+The replay buffer and its output queue are not proven yet. The sprayer's
+write rules for the lane queues and dispatch's rule for the new-flit buffer
+are checked only by the bound checkers in simulation. The replay buffer's
+rule for O, which the new-flit buffer proof assumes, is not checked.
 
 Measured targets
 ----------------

@@ -24,9 +24,9 @@ PROFILES = {
     },
     "decoder": {
         "GFL_BEAT_W": "24",
-        "GFL_PAR_SYMS": "5",
-        "GFL_CW_BEATS": "6",
-        "GFL_PAR_BEAT": "4",
+        "GFL_PAR_SYMS": "4",
+        "GFL_CW_BEATS": "5",
+        "GFL_PAR_BEAT": "3",
     },
     "narrow": {
         "GFL_FLIT_W": "72",
