@@ -25,7 +25,6 @@ module gfl_reseq_formal (
 
   localparam integer SEQ_W = GFL_SEQ_W;
   localparam integer SPACE = GFL_SEQ_SPACE;
-  localparam integer EXTRA_W = GFL_PAYLOAD_W - GFL_SEQ_W;
   localparam [SEQ_W-1:0] WINDOW = GFL_WINDOW_MAX;
   localparam [SEQ_W-1:0] HALF = GFL_SEQ_SPACE / 2;
   localparam [SEQ_W-1:0] WAITING_MAX = 6;  // flits between E and the client

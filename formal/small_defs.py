@@ -1,7 +1,4 @@
 #!/usr/bin/env python3
-"""Write a copy of gfl_defs.vh with constants shrunk for a proof. Every
-constant named here must exist in the source file, so a renamed constant
-stops the run instead of going unnoticed."""
 
 import re
 import sys
@@ -52,6 +49,7 @@ def main():
                 found.add(name)
                 line = match.group(1) + name + match.group(3) + values[name] + ";\n"
             lines.append(line)
+    # A renamed constant stops the run rather than leaving the full value in place
     missing = sorted(set(values) - found)
     if missing:
         sys.exit("small_defs: not found in %s: %s" % (source, " ".join(missing)))
