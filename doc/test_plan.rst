@@ -377,7 +377,7 @@ Formal proofs
 
 make formal runs one SymbiYosys proof per .sby file in formal/ and prints a
 line per proof with its result, engine, depth and run time. The run times
-below are from one run on a shared machine, about 4 minutes in all. A proof that fails,
+below are from one run on a shared machine, under 4 minutes in all. A proof that fails,
 ends undecided, gives no result within 600 s or cannot start because a tool is
 missing fails the target. Each harness in formal/ wraps one unit, limits its
 inputs to what the neighbouring units guarantee and holds its properties under
@@ -439,13 +439,13 @@ Proofs
        last number delivered (4095 after a flush), and a beat on the port is
        held until taken.
      - smtbmc (yices), k-induction, k = 10
-     - 20 s
+     - 10 s
    * - reseq_data
      - The above, and every slot carries the payload written for its number,
        so a duplicate or an out-of-window write never overwrites a stored
        flit.
      - smtbmc (yices), k-induction, k = 10
-     - 60 s
+     - 41 s
    * - link_ctrl
      - UP only after an INIT with a valid echo of the current epoch, taken in
        INIT after the init guard and after the last re-initialization. Each
@@ -456,13 +456,13 @@ Proofs
        passing through UP. In INIT an INIT flit is requested at least every
        INIT_PERIOD + 2 cycles.
      - abc pdr, unbounded
-     - 5 s
+     - 3 s
    * - spray_lane
      - The lane queue count follows a reference queue and never exceeds 2, a
        slot request that finds a flit (one written in the same cycle included)
        gets it two cycles later, and flits leave in the order written.
      - abc pdr, unbounded
-     - 14 s
+     - 15 s
    * - spray_ingress
      - The new-flit buffer never holds more than 8 flits, offers its flits to
        dispatch in number order, writes them to the replay buffer in number
@@ -470,7 +470,7 @@ Proofs
        The client is offered tready only while UP and not flushing, and N - O
        never exceeds the window.
      - smtbmc (bitwuzla), k-induction, k = 4
-     - 40 s
+     - 42 s
    * - rs_dec
      - The codeword queue never holds more than 4 codewords. A correcting
        codeword's first read finds the buffer read idle and no clean
@@ -480,7 +480,7 @@ Proofs
        no later than PAR_SYMS + CW_BEATS + 10 cycles (74 at full size) after
        the last beat in.
      - smtbmc (yices), bounded, depth 28
-     - 94 s
+     - 93 s
 
 The timing convention for the UP guard is read loosely in link_ctrl: a bad
 INIT counts as a trigger only from the cycle after INIT_GUARD cycles of UP, so
