@@ -460,7 +460,8 @@ Proofs
    * - spray_lane
      - The lane queue count follows a reference queue and never exceeds 2, a
        slot request that finds a flit (one written in the same cycle included)
-       gets it two cycles later, and flits leave in the order written.
+       gets it two cycles later unless the lane is flushed or stopped, and
+       flits leave in the order written.
      - abc pdr, unbounded
      - 15 s
    * - spray_ingress

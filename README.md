@@ -56,7 +56,7 @@ make lint elab mutants test formal
 | elab | Yosys read_slang of gfl_top: no latch, loop, undriven or multiply driven net |
 | mutants | the mutant table's rows for the units named in MUTANT_UNITS, each applied to a copy |
 | test | unit testbenches (decoder, encoder, aligner, reference codec) and the top-level tests |
-| formal | SymbiYosys proofs of the resequencer, link control, lane queue and new-flit buffer on small harnesses (formal/) |
+| formal | SymbiYosys proofs of the resequencer, link control, lane queue, new-flit buffer and decoder control on small harnesses (formal/) |
 | model | rumur on `model/*.m` (outside CI) |
 | synth | Yosys and OpenSTA on ASAP7 at 360 MHz, unit by unit (outside CI) |
 
@@ -117,6 +117,6 @@ been run.
 - The protocol model's precaution of sending INIT instead of NULL in empty slots while in INIT is not built; the bounded model found no failure without it.
 - Mutant M13 (aligner) survives its test and is waived as equivalent by reasoning, not by an eqy proof.
 - The 20 mutants of the units tested at the top level (sprayer, replay buffer, extractor, resequencer, registers, link control) have not been run. Each needs its own build of the top-level testbench, about 2.5 GB per compiler job, and a first attempt to run them side by side ran out of memory. They are not in CI, so those units' mutant shares are unmet. Mutant M23 left the table because its line was rewritten.
-- Coverage targets are not set up yet. The decoder, the replay buffer and its output queue have no formal proof yet.
+- Coverage targets are not set up yet. The replay buffer and its output queue have no formal proof yet, and the decoder's proof is bounded (depth 28 at 5-beat codewords).
 - Four unit outputs are not driven straight from a register, against the rule in doc/architecture.rst: lc_flush (from the soft reset bit), m_axis_tvalid (withdrawn when a flush starts), dec_valid (gated by the lane soft reset) and sp_rb_rp_ready[1]. All meet timing with over 600 ps to spare.
 - The extractor's lane queues hold 74,000 flops (8 flits of 1024 bits per lane), most of the block's flop area; a RAM would be smaller.
