@@ -513,10 +513,11 @@ at full or reduced size, and found no counterexample. Depth 28 covers about
 four codewords in and the start of the first correcting codeword's output, so
 a fault that shows only after that is beyond it (a mutant that lets a clean
 codeword start during a read passed). At 4-beat codewords the proof fails on
-the uncorrectable flag of a correcting codeword. We take this to be the
-reduced timing, in which the next codeword's verdict can be written before the
-current codeword's correction scan starts, but the trace was not followed
-further.
+the uncorrectable flag of a correcting codeword. The trace shows the next
+codeword's verdict written over it before its correction scan starts, because
+the scan's five fixed stages no longer fit between two codewords. At full size
+the next verdict comes about 30 cycles after that start, so this is a limit of
+the reduced size and not a fault.
 
 The replay buffer and its output queue are not proven yet. The sprayer's
 write rules for the lane queues and dispatch's rule for the new-flit buffer
