@@ -372,6 +372,158 @@ and the testbench. Each must be hit by at least one test of the suite.
    * - meet_w1c
      - a W1C write in the cycle its event sets the same bit
 
+Formal proofs
+-------------
+
+make formal runs one SymbiYosys proof per .sby file in formal/ and prints a
+line per proof with its result, engine, depth and run time. The run times
+below are from one run on a shared machine, under 4 minutes in all. A proof that fails,
+ends undecided, gives no result within 600 s or cannot start because a tool is
+missing fails the target. Each harness in formal/ wraps one unit, limits its
+inputs to what the neighbouring units guarantee and holds its properties under
+FORMAL. The same properties are written as concurrent assertions in the
+dv/checkers/gfl_*_formal_checker.sv files, which the top-level testbench binds
+at full size, so that the input limits the proofs assume are also checked
+there against the real neighbours.
+
+Sizes and data
+~~~~~~~~~~~~~~
+
+The proofs read the shipped RTL. Where a unit is too large to prove as built,
+it is read with a copy of gfl_defs.vh that formal/small_defs.py writes into
+the build folder with a few constants reduced, and no other change.
+
+* The resequencer proofs use 5-bit sequence numbers, so 32 numbers, an 8-flit
+  window in four banks of two, and a 6-bit payload. The window sits in the low
+  bits of the number below the two distance bits, as at full size.
+* The link control proof uses 4-bit timers, with every configuration value
+  from 0 to 15 held constant during a run.
+* The new-flit buffer proof uses 72-bit flits with an 8-bit payload and a
+  stand-in CRC engine that returns zero, because no property reads the CRC.
+* The decoder proof uses 5-beat codewords, 4 solver iterations and 24-bit
+  beats, and replaces the syndrome, solver, root count and correction stages
+  by stand-ins (formal/gfl_rs_dec_open.v) that keep each stage's control and
+  timing as in the RTL and leave its arithmetic open. The clean flag and the
+  verdict of each codeword come from parity bits of its beats.
+* The lane queue proof runs at full size.
+
+Data is followed by marking it. Every payload carries its own number (or, in
+the lane queue, the count of earlier writes) in its low bits, and the
+resequencer and new-flit buffer proofs also follow one freely chosen number,
+held constant, whose payload has a free bit. Properties on order and loss are
+stated on the marks, and a swapped, stale or overwritten flit shows as a wrong
+mark.
+
+Some harnesses add helper invariants that name internal registers (for
+example the resequencer's read stage and output buffer) so that induction
+closes. They are proven with the rest but are not part of the checked
+behaviour.
+
+Proofs
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 20 20
+
+   * - Proof
+     - Properties
+     - Engine and depth
+     - Run time
+   * - reseq_window
+     - Flits leave in number order, each once, and only numbers that were
+       entered. The next number leaves within 6 cycles once it is entered,
+       the link is UP, the client is ready and no write arrives. At most 6
+       flits wait between E and the client. The duplicate and window-error
+       counts follow the Resequencer window table, the delivered ack is the
+       last number delivered (4095 after a flush), and a beat on the port is
+       held until taken.
+     - smtbmc (yices), k-induction, k = 10
+     - 10 s
+   * - reseq_data
+     - The above, and every slot carries the payload written for its number,
+       so a duplicate or an out-of-window write never overwrites a stored
+       flit.
+     - smtbmc (yices), k-induction, k = 10
+     - 41 s
+   * - link_ctrl
+     - UP only after an INIT with a valid echo of the current epoch, taken in
+       INIT after the init guard and after the last re-initialization. Each
+       trigger (a rise of the soft reset bit, a bad INIT after the UP guard, no
+       lane locked for LINKDOWN_TIMEOUT) is followed in the next cycle by DOWN
+       with a flush, the epoch stepped and the peer epoch cleared, and by INIT
+       within 3 cycles of the trigger or of the soft reset bit falling, never
+       passing through UP. In INIT an INIT flit is requested at least every
+       INIT_PERIOD + 2 cycles.
+     - abc pdr, unbounded
+     - 3 s
+   * - spray_lane
+     - The lane queue count follows a reference queue and never exceeds 2, a
+       slot request that finds a flit (one written in the same cycle included)
+       gets it two cycles later unless the lane is flushed or stopped, and
+       flits leave in the order written.
+     - abc pdr, unbounded
+     - 15 s
+   * - spray_ingress
+     - The new-flit buffer never holds more than 8 flits, offers its flits to
+       dispatch in number order, writes them to the replay buffer in number
+       order with port 0 first, and keeps each client payload with its number.
+       The client is offered tready only while UP and not flushing, and N - O
+       never exceeds the window.
+     - smtbmc (bitwuzla), k-induction, k = 4
+     - 42 s
+   * - rs_dec
+     - The codeword queue never holds more than 4 codewords. A correcting
+       codeword's first read finds the buffer read idle and no clean
+       codeword starting. Codewords leave as 34 beats (5 at the proof's
+       size) back to back with the first and last beats marked, one per whole
+       codeword in arrival order, each with its own verdict, the first beat
+       no later than PAR_SYMS + CW_BEATS + 10 cycles (74 at full size) after
+       the last beat in.
+     - smtbmc (yices), bounded, depth 28
+     - 93 s
+
+The timing convention for the UP guard is read loosely in link_ctrl: a bad
+INIT counts as a trigger only from the cycle after INIT_GUARD cycles of UP, so
+that either reading of the first guarded cycle passes.
+
+Input limits
+~~~~~~~~~~~~
+
+Every harness applies rst_n once at the start and not again. The further
+limits, checked by a bound checker in the top-level testbench
+except where noted, are these:
+
+* resequencer: the two write ports never address the same bank in one cycle
+  (the extractor's rule), and progress is only required in cycles with no
+  write, because a write to the bank being read holds the read back,
+* lane queue: at most one of write_nak, write_init, write_status and
+  data_write per cycle, and no write while the queue holds 2 flits,
+* new-flit buffer: dispatch takes no more flits than are waiting, and the
+  replay buffer's oldest number moves only forward, never past N, and is 0
+  after a flush (this last rule is not checked in simulation),
+* decoder: no lane soft reset after rst_n, which the bound checker does not
+  need.
+
+What is not proven
+~~~~~~~~~~~~~~~~~~
+
+The decoder proof is bounded. abc pdr did not close it within a few minutes,
+at full or reduced size, and found no counterexample. Depth 28 covers about
+four codewords in and the start of the first correcting codeword's output, so
+a fault that shows only after that is beyond it (a mutant that lets a clean
+codeword start during a read passed). At 4-beat codewords the proof fails on
+the uncorrectable flag of a correcting codeword. The trace shows the next
+codeword's verdict written over it before its correction scan starts, because
+the scan's five fixed stages no longer fit between two codewords. At full size
+the next verdict comes about 30 cycles after that start, so this is a limit of
+the reduced size and not a fault.
+
+The replay buffer and its output queue are not proven yet. The sprayer's
+write rules for the lane queues and dispatch's rule for the new-flit buffer
+are checked only by the bound checkers in simulation. The replay buffer's
+rule for O, which the new-flit buffer proof assumes, is not checked.
+
 Measured targets
 ----------------
 
