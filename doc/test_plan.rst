@@ -56,13 +56,67 @@ the lane decoder against a stream built in SystemVerilog with planted faults
 (ref_lane_decoder_selftest). Vector files are written by scripts in scripts/
 with galois or zlib and committed under dv/tests/cases/.
 
+Reference model
+---------------
+
+The model sees both directions' lane streams as the lane decoders record
+them, with each codeword's fate at the far RX (intact, uncorrectable or
+dropped). From these it predicts the replays, the NAKs and the counters of
+each end. The RTL's internal state is never read.
+
+Selective replay is predicted as follows.
+
+* Every NAK bit must name a number whose copies the lanes have all destroyed
+  so far, or one the far lane may have lost while out of lock.
+* A number whose first transmission was destroyed, and which no good copy
+  reached within 300 cycles of the loss, must be named by a NAK and must be
+  replayed.
+* A NAK bit that reached the TX intact allows one replay of its number,
+  seen on the lanes within 2,500 cycles after the NAK arrived. NAKs for the
+  same number that arrive before that replay is seen are merged into it, as
+  holdoff does. The 2,500 cycles cover a full NAK record queue scanned one
+  number per cycle.
+* The model follows O from the acks that reached the TX. A replay that no NAK
+  allows must be of a number that was O for at least ACK_TIMEOUT cycles, with
+  300 cycles of slack at the end of that interval for the TX's decode
+  latency. Each such replay counts towards the ack timeouts.
+* Any other replay fails the test. A go-back replay of numbers past the NAKed
+  one is therefore an error.
+* The duplicates counted from good copies at the far RX may not exceed the
+  timeout replays, plus the repeated replays of a number, plus the numbers
+  that may have been lost at a lane's loss of lock.
+
 Counters whose value the traffic fixes are compared exactly. These are
-CNT_TX_FLITS, CNT_RX_FLITS, and per lane LANE_CNT_UNCORR and
-LANE_CNT_CORRECTED, since the lane model knows every error it injected and
-puts at most 15 into a codeword it means to be correctable. Counters that
-depend on timing (LANE_CNT_CODEWORDS, CNT_NAK_TX, CNT_REPLAY_FLITS,
-CNT_GOBACK, CNT_DUP) are checked against bounds from the model, and the NAK
-and replay counters must be zero in runs without lost codewords.
+CNT_TX_FLITS, CNT_RX_FLITS, CNT_REPLAY_FLITS, CNT_NAK_TX, CNT_NAK_RX, CNT_DUP,
+and per lane LANE_CNT_UNCORR, LANE_CNT_CORRECTED and LANE_TX_DATA, since the
+lane model knows every error it injected and puts at most 15 into a codeword
+it means to be correctable. LANE_TX_DATA of lane l is the number of DATA flits,
+first transmissions and replays, that the lane stream carried, and tests clear
+and read it with no traffic in flight. CNT_NAK_DROP must be 0, since no test
+yet fills the NAK queue. The other counters are checked against bounds:
+
+* CNT_ACK_TIMEOUT from the replays that only the ack timeout explains up to
+  the lost NAKs and replays plus one, and 0 in runs without lost codewords,
+* CNT_LOST from the numbers the far RX must have found lost up to the DATA
+  copies destroyed,
+* LANE_CNT_CODEWORDS within a few codewords of the lane stream's count.
+
+The NAK and replay counters must be zero in runs without lost codewords.
+
+Lane shares
+~~~~~~~~~~~
+
+The model predicts each lane's share of first transmissions from the weighted
+deficit rule. A lane that is running, enabled for data and reported locked by
+the far RX has weight 2 at PAM4 and 1 at NRZ, and its share is its weight over
+the sum. Every goodput window checks each lane's first transmissions against
+that share of the window's total. The tolerance is 2% of the lane's share, plus
+the replays, NAKs and STATUS flits the lane carried in the window, plus ten
+flits. A flit of another kind takes a slot that a first transmission would
+have had, so a lane that carries more replays or NAKs loses that many, and the
+ten flits cover the codewords cut by the window's edges. Note that at full load
+every lane's queue stays full, so the shares are set by the lane rates, which
+are in the same 2 to 1 ratio as the weights.
 
 Unless a row says otherwise, a top-level test programs MARKER_IVL to 16 at
 both ends (a full hunt at 1024 would take about 6 M cycles), uses bit offsets

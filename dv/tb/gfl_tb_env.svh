@@ -79,6 +79,7 @@ class gfl_tb_env;
   // COUNTERS READ BACK
   bit [31:0] link_count[2][GFL_TB_LINK_COUNTERS];
   bit [31:0] lane_count[2][8][4];
+  bit [31:0] lane_tx_data[2][8];
   longint clear_cycle[2];
   longint read_cycle[2];
   longint codeword_clear_cycle[2][8];
@@ -254,6 +255,14 @@ class gfl_tb_env;
     model[lane.dir].rx_codeword(lane, record, rx_cycle, dropped, maybe);
   endfunction
 
+  // A good flit of one direction reached the far end, which is the sender
+  // of the other direction: its ack and NAK bits are for that direction.
+  function void feedback_arrived(int dir, gfl_ref_flit_t flit, longint rx_cycle);
+    gfl_tb_dir_model target = model[1-dir];
+    target.take_ack(flit.ack, rx_cycle);
+    if (flit.ftype == GFL_TYPE_NAK) target.take_nak(flit, rx_cycle);
+  endfunction
+
   function void check_nak(int sender, int lane, gfl_ref_flit_t flit);
     gfl_tb_dir_model target = model[1-sender];
     bit [11:0] base = flit.payload[11:0];
@@ -264,6 +273,7 @@ class gfl_tb_env;
       if (flit.payload[32+i]) begin
         longint index = target.unwrap(base + 12'(i));
         target.checked_nak_bits++;
+        if (!target.nak_named.exists(index)) target.nak_named[index] = cycle;
         if (!target.was_lost(index)) begin
           error($sformatf("NAK from %s lane %0d names %0d, which the lanes delivered intact",
                           sender == 0 ? "A" : "B", lane, base + 12'(i)));
@@ -434,10 +444,15 @@ class gfl_tb_env;
     return GFL_REG_LANE_CNT_BASE + 12'(lane * GFL_REG_LANE_CNT_STRIDE) + 12'(index * 4);
   endfunction
 
+  function bit [11:0] lane_tx_data_addr(int lane);
+    return GFL_REG_LANE_TX_DATA_BASE + 12'(lane * GFL_REG_LANE_TX_DATA_STRIDE);
+  endfunction
+
   task clear_counters_one(int id);
     for (int c = 0; c < GFL_TB_LINK_COUNTERS; c++) write(id, link_counter_addr(c), 0);
     for (int l = 0; l < 8; l++) begin
       for (int c = 0; c < 4; c++) write(id, lane_counter_addr(l, c), 0);
+      write(id, lane_tx_data_addr(l), 0);
       codeword_clear_cycle[id][l] = cycle;
     end
     clear_cycle[id] = cycle;
@@ -456,6 +471,8 @@ class gfl_tb_env;
       model[d].anchored = 1'b1;
       model[d].epoch = int'(status[d][GFL_LS_EPOCH_LSB+:2]);
       model[d].epoch_known = 1'b1;
+      model[d].ack_timeout = ack_timeout;
+      model[d].anchor_o(cycle);
     end
   endtask
 
@@ -464,6 +481,7 @@ class gfl_tb_env;
     for (int c = 0; c < GFL_TB_LINK_COUNTERS; c++) read(id, link_counter_addr(c), link_count[id][c]);
     for (int l = 0; l < 8; l++) begin
       for (int c = 0; c < 4; c++) read(id, lane_counter_addr(l, c), lane_count[id][l][c]);
+      read(id, lane_tx_data_addr(l), lane_tx_data[id][l]);
       codeword_read_cycle[id][l] = cycle;
     end
   endtask
@@ -527,17 +545,26 @@ class gfl_tb_env;
       compare(id, "CNT_TX_FLITS", link_count[id][0], board[id].accepted, board[id].accepted);
       compare(id, "CNT_RX_FLITS", link_count[id][1], board[1-id].delivered, board[1-id].delivered);
       compare(id, "CNT_REPLAY_FLITS", link_count[id][2], out_dir.replay_tx, out_dir.replay_tx);
+      for (int l = 0; l < 8; l++) begin
+        longint placed = out_dir.data_per_lane[l] + out_dir.replay_per_lane[l];
+        compare(id, $sformatf("LANE%0d_TX_DATA", l), lane_tx_data[id][l], placed, placed);
+      end
       compare(id, "CNT_NAK_TX", link_count[id][4], out_dir.nak_tx, out_dir.nak_tx);
       compare(id, "CNT_NAK_RX", link_count[id][5], nak_rx, nak_rx);
       if (nak_rx == 0 && out_dir.destroyed_data == 0 && model[1-id].nak_destroyed == 0) begin
         compare(id, "CNT_ACK_TIMEOUT", link_count[id][6], 0, 0);
       end else begin
         longint timeouts = model[1-id].nak_destroyed + out_dir.destroyed_replay + 1;
-        compare(id, "CNT_ACK_TIMEOUT", link_count[id][6], 0, timeouts);
+        if (timeouts < out_dir.timeout_replays) timeouts = out_dir.timeout_replays;
+        compare(id, "CNT_ACK_TIMEOUT", link_count[id][6], out_dir.timeout_replays, timeouts);
       end
       compare(id, "CNT_NAK_DROP", link_count[id][3], 0, 0);
       compare(id, "CNT_STALE", link_count[id][8], 0, 0);
       compare(id, "CNT_DUP", link_count[id][9], in_dir.expected_dups(), in_dir.expected_dups());
+      if (in_dir.expected_dups() > in_dir.dup_bound()) begin
+        error($sformatf("%s: %0d duplicates, but replays explain at most %0d", in_dir.name, in_dir.expected_dups(),
+                        in_dir.dup_bound()));
+      end
       compare(id, "CNT_REINIT", link_count[id][12], 0, 0);
       compare(id, "CNT_LOST", link_count[id][13], in_dir.lost_lower_bound(), in_dir.destroyed_data);
       compare(id, "CNT_NOT_UP_DROP", link_count[id][14], 0, 0);

@@ -49,7 +49,26 @@ class gfl_tb_dir_model;
   longint corr_symbols[8];  // by far RX lane
   longint uncorr_cw[8];
   longint rx_cw_cycles[8][$];
-  longint data_per_lane[8];
+  longint data_per_lane[8];  // first transmissions
+  longint replay_per_lane[8];
+  longint other_per_lane[8];  // NAK, STATUS and INIT
+
+  // SELECTIVE REPLAY
+  // A NAK bit that reached this sender intact allows one replay of its
+  // number. NAKs for the same number that arrive before that replay is seen
+  // are merged into it, as holdoff does. The ack timeout may replay O alone,
+  // and O is followed from the acks this sender was given.
+  longint credit_last[longint];  // arrival of the newest NAK naming the number
+  longint credit_life;
+  longint nak_named[longint];  // first cycle a NAK for the number left the far RX
+  longint acked;  // newest peer ack given to this sender
+  longint o_value[$];  // O as the model saw it, newest last
+  longint o_since[$];
+  longint o_until[$];
+  longint ack_timeout;
+  longint timeout_replays;  // replays only the ack timeout explains
+  longint unexplained_replays;
+  longint checked_replays;
 
   function new(string name, int dir, gfl_tb_env env);
     this.name = name;
@@ -57,6 +76,9 @@ class gfl_tb_dir_model;
     this.env = env;
     highest_accepted = -1;
     highest_first = -1;
+    acked = -1;
+    credit_life = 2500;
+    ack_timeout = 8192;
     foreach (last_first[l]) begin
       last_first[l] = -1;
       mark_max[l] = -1;
@@ -99,8 +121,10 @@ class gfl_tb_dir_model;
                    lane.lane, flit.cw_count, flit.slot, flit.replay, cycle);
         end
         if (in_window) begin
-          if (flit.replay) replay_tx++;
-          else begin
+          if (flit.replay) begin
+            replay_tx++;
+            replay_per_lane[lane.lane]++;
+          end else begin
             data_first_tx++;
             data_per_lane[lane.lane]++;
           end
@@ -117,6 +141,7 @@ class gfl_tb_dir_model;
         // in another lane's codeword, so replays are not ordered against it.
         if (flit.replay) begin
           replays[index] = replays.exists(index) ? replays[index] + 1 : 1;
+          check_replay(lane, index, cycle);
         end else begin
           if (first_seen.exists(index)) begin
             env.error($sformatf("%s: lane %0d first transmission of %0d repeated", name, lane.lane, index));
@@ -143,6 +168,7 @@ class gfl_tb_dir_model;
 
       GFL_TYPE_NULL, GFL_TYPE_NAK, GFL_TYPE_STATUS, GFL_TYPE_INIT: begin
         if (flit.ftype == GFL_TYPE_NAK && in_window) nak_tx++;
+        if (flit.ftype != GFL_TYPE_NULL && in_window) other_per_lane[lane.lane]++;
         if (flit.ftype == GFL_TYPE_INIT) begin
           init_cycle.push_back(cycle);
           init_fields.push_back(flit.payload[5:0]);
@@ -187,6 +213,9 @@ class gfl_tb_dir_model;
         if (lost) nak_destroyed++;
         else nak_good_rx++;
       end
+      if (!lost && anchored && flit.crc_ok && flit.ftype != GFL_TYPE_INIT) begin
+        env.feedback_arrived(dir, flit, rx_cycle);
+      end
       if (flit.ftype == GFL_TYPE_DATA && flit.payload[39:32] == 8'(dir + 1)) begin
         longint index = longint'(flit.payload[31:0]);
         if (index == trace_index) begin
@@ -215,9 +244,97 @@ class gfl_tb_dir_model;
     end
   endfunction
 
+  // REPLAY PREDICTION
+  function void anchor_o(longint cycle);
+    o_value.delete();
+    o_since.delete();
+    o_until.delete();
+    o_value.push_back(acked + 1);
+    o_since.push_back(cycle);
+    o_until.push_back(-1);
+  endfunction
+
+  function void take_ack(bit [11:0] ack, longint cycle);
+    longint value;
+    if (!anchored) return;
+    value = unwrap(ack);
+    if (value <= acked) return;
+    acked = value;
+    if (o_value.size() > 0) o_until[o_value.size()-1] = cycle;
+    o_value.push_back(value + 1);
+    o_since.push_back(cycle);
+    o_until.push_back(-1);
+    if (o_value.size() > 32) begin
+      void'(o_value.pop_front());
+      void'(o_since.pop_front());
+      void'(o_until.pop_front());
+    end
+  endfunction
+
+  function void take_nak(gfl_ref_flit_t flit, longint cycle);
+    bit [11:0] base = flit.payload[11:0];
+    if (!anchored) return;
+    for (int i = 0; i < 512; i++) begin
+      if (flit.payload[32+i]) begin
+        credit_last[unwrap(base + 12'(i))] = cycle;
+      end
+    end
+  endfunction
+
+  // O held for the ack timeout can be replayed alone. The model sees an ack
+  // up to a decode latency before the TX takes it, so the end of an interval
+  // is given 300 cycles of slack.
+  function bit timeout_explains(longint index, longint cycle);
+    foreach (o_value[i]) begin
+      if (o_value[i] != index) continue;
+      if (cycle < o_since[i] + ack_timeout) continue;
+      if (o_until[i] >= 0 && o_until[i] + 300 < o_since[i] + ack_timeout) continue;
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function void check_replay(gfl_lane_model lane, longint index, longint cycle);
+    checked_replays++;
+    if (credit_last.exists(index) && credit_last[index] < cycle && cycle - credit_last[index] <= credit_life) begin
+      credit_last.delete(index);
+      return;
+    end
+    if (timeout_explains(index, cycle)) begin
+      timeout_replays++;
+      return;
+    end
+    unexplained_replays++;
+    env.error($sformatf("%s: lane %0d replayed %0d, which no NAK taken by the TX named and which was not O at an ack timeout",
+                        name, lane.lane, index));
+  endfunction
+
+  // Every number the far RX must have found lost is NAKed
+  function int check_naked();
+    int missing = 0;
+    foreach (destroyed_first[i]) begin
+      if (first_good_replay_rx.exists(i) && first_good_replay_rx[i] <= destroyed_first_rx[i] + 300) continue;
+      if (nak_named.exists(i)) continue;
+      if (missing < 5) env.error($sformatf("%s: flit %0d was lost and no NAK named it", name, i));
+      missing++;
+    end
+    return missing;
+  endfunction
+
+  // Duplicates come only from a second good copy: a replay of a number whose
+  // copy may have arrived, a repeated replay, or a replay at the ack timeout.
+  function longint dup_bound();
+    longint bound = timeout_replays;
+    foreach (replays[i]) begin
+      if (replays[i] > 1) bound += replays[i] - 1;
+      if (maybe_lost.exists(i)) bound++;
+    end
+    return bound;
+  endfunction
+
   function void summary();
-    $display("INFO %s model: %0d first transmissions, %0d marks, %0d NAK bits checked", name, checked_first,
-             checked_marks, checked_nak_bits);
+    $display("INFO %s model: %0d first transmissions, %0d marks, %0d NAK bits, %0d replays checked (%0d by ack timeout)",
+             name, checked_first, checked_marks, checked_nak_bits, checked_replays, timeout_replays);
   endfunction
 
   // INITs sent in a cycle range whose payload matches value under mask

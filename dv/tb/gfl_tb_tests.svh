@@ -112,8 +112,10 @@ class gfl_top_tests;
     env.read_counters();
     env.check_counters(strict);
     if (strict) begin
-      void'(env.model[0].check_replayed());
-      void'(env.model[1].check_replayed());
+      for (int d = 0; d < 2; d++) begin
+        void'(env.model[d].check_replayed());
+        void'(env.model[d].check_naked());
+      end
     end
   endtask
 
@@ -185,52 +187,114 @@ class gfl_top_tests;
     env.program_end(id);
   endtask
 
+  // GOODPUT MEASUREMENT
+  // Flits delivered per cycle at each RX client over a window, with each
+  // lane's share of first transmissions checked against the model
   task measure_rate(int cycles, output real rate_ab, output real rate_ba);
-    longint start_ab = env.board[0].delivered;
-    longint start_ba = env.board[1].delivered;
+    longint start_delivered[2];
+    longint start_uncorr[2];
+    longint start_first[2][8];
+    longint start_other[2][8];
     longint start_cycle = env.cycle;
+    for (int d = 0; d < 2; d++) begin
+      start_delivered[d] = env.board[d].delivered;
+      start_uncorr[d] = uncorr_total(d);
+      for (int l = 0; l < 8; l++) begin
+        start_first[d][l] = env.model[d].data_per_lane[l];
+        start_other[d][l] = env.model[d].replay_per_lane[l] + env.model[d].other_per_lane[l];
+      end
+    end
     env.clocks(cycles);
-    rate_ab = real'(env.board[0].delivered - start_ab) / real'(env.cycle - start_cycle);
-    rate_ba = real'(env.board[1].delivered - start_ba) / real'(env.cycle - start_cycle);
+    rate_ab = real'(env.board[0].delivered - start_delivered[0]) / real'(env.cycle - start_cycle);
+    rate_ba = real'(env.board[1].delivered - start_delivered[1]) / real'(env.cycle - start_cycle);
+    for (int d = 0; d < 2; d++) begin
+      longint first[8];
+      longint other[8];
+      for (int l = 0; l < 8; l++) begin
+        first[l] = env.model[d].data_per_lane[l] - start_first[d][l];
+        other[l] = env.model[d].replay_per_lane[l] + env.model[d].other_per_lane[l] - start_other[d][l];
+      end
+      window_uncorr[d] = uncorr_total(d) - start_uncorr[d];
+      check_shares(d, first, other);
+    end
   endtask
 
-  // Complete flit loop: with a window of 2, tready falls when a lone flit is
-  // taken and rises again once its ack has retired it.
+  longint window_uncorr[2];  // uncorrectable codewords in the last window
+
+  function longint uncorr_total(int dir);
+    longint total = 0;
+    for (int r = 0; r < 8; r++) total += env.model[dir].uncorr_cw[r];
+    return total;
+  endfunction
+
+  // Lane shares of first transmissions by the weighted deficit rule. A
+  // replay, NAK or STATUS takes a slot a first transmission would have had,
+  // so each lane is allowed its own such flits, 2% of its share and two
+  // codewords at the window edges.
+  function void check_shares(int dir, longint first[8], longint other[8]);
+    int eligible = env.lane_mask & env.data_mask[dir];
+    int weight_sum = 0;
+    longint total = 0;
+    string line = "";
+    for (int l = 0; l < 8; l++) begin
+      if (eligible[l]) weight_sum += env.rate[l] == GFL_TB_NRZ ? 1 : 2;
+      total += first[l];
+    end
+    if (weight_sum == 0) return;
+    for (int l = 0; l < 8; l++) begin
+      real expected = eligible[l] ? real'(total) * real'(env.rate[l] == GFL_TB_NRZ ? 1 : 2) / real'(weight_sum) : 0.0;
+      real tolerance = 0.02 * expected + real'(other[l]) + 10.0;
+      real deviation = real'(first[l]) - expected;
+      if (!eligible[l]) continue;
+      line = {line, $sformatf(" %0d:%0d/%0.0f", l, first[l], expected)};
+      if (deviation > tolerance || -deviation > tolerance) begin
+        env.error($sformatf("%s: lane %0d carried %0d first transmissions of %0d, model expects %0.0f within %0.0f",
+                            env.model[dir].name, l, first[l], total, expected, tolerance));
+      end
+    end
+    $display("INFO %s lane shares (lane:seen/expected)%s", env.model[dir].name, line);
+  endfunction
+
+  // Complete flit loop: with a window of 2 at A, tready falls when a lone
+  // flit is taken and rises again once its ack has retired it. Samples whose
+  // flit was replayed are left out, and the loop is their mean.
   task measure_loop(int samples, output int loop);
     int values[$];
     longint deadline;
+    longint index;
+    int total = 0;
     env.write(0, GFL_REG_WINDOW, 2);
     env.source[0].lone = 1'b0;
     env.source[0].gap_pct = 0;
+    env.clocks(200);
     for (int i = 0; i < samples; i++) begin
-      deadline = env.cycle + 20000;
-      while ((env.source[0].offering || env.vif[0].s_axis_tready !== 1'b1) && env.cycle < deadline) env.clocks(1);
-      env.clocks(rng.range(0, 40));
+      deadline = env.cycle + 40000;
+      while ((env.source[0].offering || env.source[0].remaining > 0 || env.vif[0].s_axis_tready !== 1'b1 ||
+              env.outstanding(0) != 0) && env.cycle < deadline) begin
+        env.clocks(1);
+      end
+      env.clocks(rng.range(200, 400));
       env.probe_accept = -1;
       env.probe_ready = -1;
+      index = env.source[0].next_index;
       env.source[0].start(1);
       while ((env.probe_accept < 0 || env.probe_ready < 0) && env.cycle < deadline) env.clocks(1);
       if (env.probe_ready < 0) begin
         env.error("no ack came back for the loop probe");
         break;
       end
+      if (env.model[0].replays.exists(index)) continue;
       values.push_back(int'(env.probe_ready - env.probe_accept));
     end
-    // Samples hit by a lost codeword are left out of the mean
-    values.sort();
     loop = -1;
+    foreach (values[i]) total += values[i];
+    if (values.size() > 0) loop = total / values.size();
+    values.sort();
     if (values.size() > 0) begin
-      int median = values[values.size()/2];
-      int total = 0;
-      int count = 0;
-      foreach (values[i]) begin
-        if (values[i] <= median + median / 2) begin
-          total += values[i];
-          count++;
-        end
-      end
-      loop = total / count;
+      $display("INFO loop probe: %0d samples from %0d to %0d, mean %0d cycles", values.size(), values[0],
+               values[values.size()-1], loop);
     end
+    if (loop < 0) env.error("no loop probe sample without a replay");
     env.write(0, GFL_REG_WINDOW, env.window);
     env.clocks(200);
   endtask
@@ -752,66 +816,110 @@ class gfl_top_tests;
     finish_traffic(1'b1, 30000);
   endtask
 
-  task goodput_pair(string label, int delay, bit measure_bound);
-    real with_errors_ab, with_errors_ba, clean_ab, clean_ba;
-    set_delay(delay);
-    env.set_injection(1'b1);
-    if (measure_bound) begin
-      int loop;
-      real bound;
-      stop_traffic();
-      env.wait_delivered(100000);
+  // Lane delay that gives the wanted complete loop. The loop grows by two
+  // lane delays, so a few corrections settle it.
+  task find_delay(int target, int first_guess, output int delay, output int loop);
+    delay = first_guess;
+    for (int step = 0; step < 4; step++) begin
+      set_delay(delay);
+      env.clocks(2 * delay + 400);
       measure_loop(9, loop);
-      bound = lane_capacity(env.lane_mask);
-      if (real'(env.window) / real'(loop) < bound) bound = real'(env.window) / real'(loop);
-      $display("MEASURE top_goodput_%s_loop %0d cycles", label, loop);
-      $display("MEASURE top_goodput_%s_window_bound %0.4f flits/cycle", label, bound);
-      full_load();
-      start_traffic(64'd1 << 40, 64'd1 << 40);
+      $display("INFO loop %0d cycles at a lane delay of %0d", loop, delay);
+      if (loop <= 0 || (loop >= target - 4 && loop <= target + 4)) break;
+      if (delay == 1 && loop > target) break;
+      delay = delay + (target - loop) / 2;
+      if (delay < 1) delay = 1;
     end
-    // Losses come about once in 900 cycles, so the window with errors is
-    // long enough to hold some twenty of them.
-    env.clocks(3000);
-    measure_rate(16000, with_errors_ab, with_errors_ba);
+  endtask
+
+  // Run lengths of top_goodput, chosen from the simulator's speed
+  int goodput_error_cycles = 90000;
+  int goodput_clean_cycles = 20000;
+
+  // Goodput at one lane delay under full load, with errors when asked and
+  // then error-free. Within the specified loops the error-free figure must
+  // reach 98% of the summed lane capacity in both directions.
+  task goodput_point(string label, int delay, int loop, bit with_errors, bit in_range, bit check_target);
+    real errors_ab, errors_ba, clean_ab, clean_ba;
+    real capacity = lane_capacity(env.lane_mask);
+    set_delay(delay);
+    if (with_errors) begin
+      env.set_injection(1'b1);
+      env.clocks(4 * loop + 4000);
+      measure_rate(goodput_error_cycles, errors_ab, errors_ba);
+      $display("MEASURE top_goodput_%s_with_errors %0.4f flits/cycle (B to A %0.4f, %0d and %0d uncorrectable codewords in %0d cycles)",
+               label, errors_ab, errors_ba, window_uncorr[0], window_uncorr[1], goodput_error_cycles);
+    end
+    // Recovery of the last losses and the lane delay change settle first
     env.set_injection(1'b0);
-    env.clocks(3000);
-    measure_rate(8000, clean_ab, clean_ba);
-    $display("MEASURE top_goodput_%s_error_free %0.4f flits/cycle", label, clean_ab);
-    $display("MEASURE top_goodput_%s_with_errors %0.4f flits/cycle", label, with_errors_ab);
-    $display("MEASURE top_goodput_%s_ratio %0.2f %%", label, 100.0 * with_errors_ab / clean_ab);
-    $display("MEASURE top_goodput_%s_ratio_b_to_a %0.2f %%", label, 100.0 * with_errors_ba / clean_ba);
-    if (with_errors_ab < 0.98 * clean_ab) $display("INFO %s: goodput under the 98%% target", label);
+    env.clocks(4 * loop + 3 * env.nak_period + 2000);
+    measure_rate(goodput_clean_cycles, clean_ab, clean_ba);
+    $display("MEASURE top_goodput_%s_error_free %0.4f flits/cycle (B to A %0.4f, capacity %0.4f)", label, clean_ab,
+             clean_ba, capacity);
+    if (in_range && (clean_ab < 0.98 * capacity || clean_ba < 0.98 * capacity)) begin
+      env.error($sformatf("%s: error-free goodput %0.4f and %0.4f (A to B, B to A) below 98%% of the lane capacity %0.4f",
+                          label, clean_ab, clean_ba, capacity));
+    end
+    if (!with_errors) return;
+    $display("MEASURE top_goodput_%s_ratio %0.2f %%", label, 100.0 * errors_ab / clean_ab);
+    $display("MEASURE top_goodput_%s_ratio_b_to_a %0.2f %%", label, 100.0 * errors_ba / clean_ba);
+    if (check_target && (errors_ab < 0.98 * clean_ab || errors_ba < 0.98 * clean_ba)) begin
+      env.error($sformatf("%s: goodput with errors %0.2f %% and %0.2f %% (A to B, B to A) of the error-free figure, target 98 %%",
+                          label, 100.0 * errors_ab / clean_ab, 100.0 * errors_ba / clean_ba));
+    end
   endtask
 
   task test_goodput();
-    int loop;
-    int delay = 60;
-    env.watchdog_limit = 600000;
+    int delay_1us, delay_2us, delay_min;
+    int loop_1us, loop_2us, loop_min, loop_lane_1us, loop_lane_2us;
+    real capacity;
+    longint start_cycle;
+    env.watchdog_limit = 2000000;
+    // STATUS on every lane every 256 cycles, the testbench's usual period,
+    // would take 2.9% of the slots, so the reset value is used.
+    env.status_period = 1024;
     random_skew(8);
     for (int d = 0; d < 2; d++) for (int l = 0; l < 8; l++) set_errors(d, l, 50000, 500, 0);
-    set_delay(delay);
+    set_delay(60);
     env.bring_up();
     env.clear_counters();
     env.set_injection(1'b1);
-    // The loop grows by two lane delays, so two corrections settle it
-    for (int step = 0; step < 3; step++) begin
-      measure_loop(15, loop);
-      $display("INFO loop %0d cycles at a lane delay of %0d", loop, delay);
-      if (loop <= 0 || (loop >= 356 && loop <= 364) || step == 2) break;
-      delay = delay + (360 - loop) / 2;
-      if (delay < 1) delay = 1;
-      set_delay(delay);
-      env.clocks(1000);
-    end
-    $display("MEASURE top_goodput_loop %0d cycles", loop);
-    $display("MEASURE top_goodput_lane_delay %0d cycles", delay);
+    start_cycle = env.cycle;
+
+    // LOOPS UNDER THE TEST'S ERRORS
+    find_delay(360, 80, delay_1us, loop_1us);
+    find_delay(720, delay_1us + 180, delay_2us, loop_2us);
+    find_delay(72, 1, delay_min, loop_min);
+    set_delay(180);
+    env.clocks(800);
+    measure_loop(9, loop_lane_1us);
+    set_delay(360);
+    env.clocks(1200);
+    measure_loop(9, loop_lane_2us);
+    capacity = lane_capacity(env.lane_mask);
+    $display("MEASURE top_goodput_loop %0d cycles", loop_1us);
+    $display("MEASURE top_goodput_lane_delay %0d cycles", delay_1us);
+    $display("MEASURE top_goodput_loop_2us_loop %0d cycles at a lane delay of %0d", loop_2us, delay_2us);
+    $display("MEASURE top_goodput_loop_min_loop %0d cycles at a lane delay of %0d", loop_min, delay_min);
+    $display("MEASURE top_goodput_lane_rt_1us_loop %0d cycles at a lane delay of 180", loop_lane_1us);
+    $display("MEASURE top_goodput_lane_rt_2us_loop %0d cycles at a lane delay of 360", loop_lane_2us);
+    $display("MEASURE top_goodput_capacity %0.4f flits/cycle", capacity);
+    $display("MEASURE top_goodput_lane_rt_1us_window_bound %0.4f flits/cycle",
+             real'(env.window) / real'(loop_lane_1us) < capacity ? real'(env.window) / real'(loop_lane_1us) : capacity);
+    $display("MEASURE top_goodput_lane_rt_2us_window_bound %0.4f flits/cycle",
+             real'(env.window) / real'(loop_lane_2us) < capacity ? real'(env.window) / real'(loop_lane_2us) : capacity);
+
+    // GOODPUT UNDER FULL LOAD
     full_load();
     start_traffic(64'd1 << 40, 64'd1 << 40);
-    goodput_pair("loop_1us", delay, 1'b0);
-    goodput_pair("lane_rt_1us", 180, 1'b1);
-    goodput_pair("lane_rt_2us", 360, 1'b1);
+    goodput_point("loop_1us", delay_1us, loop_1us, 1'b1, 1'b1, 1'b1);
+    goodput_point("loop_2us", delay_2us, loop_2us, 1'b0, 1'b1, 1'b0);
+    goodput_point("loop_min", delay_min, loop_min, 1'b0, 1'b1, 1'b0);
+    goodput_point("lane_rt_1us", 180, loop_lane_1us, 1'b1, 1'b0, 1'b0);
+    goodput_point("lane_rt_2us", 360, loop_lane_2us, 1'b1, 1'b0, 1'b0);
     stop_traffic();
     finish_traffic(1'b1, 100000);
+    $display("INFO top_goodput ran %0d cycles after bring-up", env.cycle - start_cycle);
   endtask
 
   task test_goodput_mix();
