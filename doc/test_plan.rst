@@ -234,7 +234,9 @@ Top-level tests
    * - top_goodput
      - 2
      - see Measured targets
-     - measurements present, target compared and reported
+     - goodput with errors at the 1 us loop at least 98% of error-free,
+       error-free within 2% of the lane capacity at every loop in range, lane
+       shares
    * - top_goodput_mix
      - 3
      - see Measured targets
@@ -451,25 +453,48 @@ Goodput, complete loop
 
 The requirements' round trip is read as the complete flit loop, which runs from
 the acceptance of a first transmission at A's TX client to the cycle A's oldest
-unacknowledged number (rb_oldest) passes it. The loop is averaged over flits
-that were not replayed. top_goodput runs eight PAM4 lanes with both directions
-fully loaded, RX clients always ready and random symbol errors that make about
-one codeword in 200 uncorrectable on every lane. The lane delay is chosen so
-that the measured loop is 360 cycles (1 us) under these error conditions, and
-an error-free run at the same lane delay gives the reference figure. Goodput is
-the number of flits delivered per cycle at B's RX client over a window that
-starts once the link is UP and the replay window has filled once. The target is
-98% of the error-free figure. The test prints the loop, the lane delay, both
-goodputs and their ratio.
+unacknowledged number (rb_oldest) passes it. The loop probe sets WINDOW to 2
+at A, sends lone flits with both clients idle, and times each from its
+acceptance to the cycle s_axis_tready rises again. It takes nine samples,
+drops those whose flit was replayed and prints the mean with the smallest and
+largest sample. The probe runs with the test's own errors on the lanes, so
+correcting codewords add their decode latency to the loop.
 
-Goodput, lane delay
-~~~~~~~~~~~~~~~~~~~
+top_goodput runs eight PAM4 lanes with skew up to 8 beats, STATUS_PERIOD at
+its reset value of 1024 and random symbol errors on every lane, which make
+one codeword in 200 uncorrectable and half of the others correctable. The
+test searches the lane delay that gives a loop of 360 cycles (1 us) within 4
+cycles, and likewise 720 cycles (2 us), and it probes the loop at a lane delay
+of one cycle, which is the shortest loop the link can have. Both directions
+are then fully loaded with RX clients always ready. At each lane delay
+goodput is measured as the flits delivered per cycle at each RX client over
+a window that starts once the link has settled:
 
-The same test also runs with the round trip read as lane delay alone, at 1 us
-and 2 us (180 and 360 cycles each way), and prints goodput for each beside the
-window bound min(C, W / L), where C is the summed lane capacity below, W the
-window and L the measured loop in cycles. These figures are reported, not
-checked against 98%.
+* with errors, after 4 loops plus 4,000 cycles, over 90,000 cycles, which
+  hold about 100 uncorrectable codewords per direction,
+* error-free, at the same lane delay, after the errors stop and 4 loops plus
+  3 NAK periods plus 2,000 cycles have passed, over 20,000 cycles.
+
+The with-errors figure is measured at the 1 us loop and at 1 us and 2 us of
+lane round trip (lane delays of 180 and 360 cycles). The error-free figure is
+measured at each of these and at the 2 us and shortest loops. The test fails
+when, in either direction:
+
+* goodput with errors at the 1 us loop is below 98% of the error-free figure,
+* the error-free figure at the 1 us, 2 us or shortest loop is below 98% of
+  the summed lane capacity C given below.
+
+The specified range starts at 200 ns (72 cycles), which is shorter than the
+link's own share of the loop, so its low end is measured at the shortest loop
+the link has. The lane round trip figures are printed beside the window bound
+min(C, W / L), where W is the window and L the loop probed at that lane
+delay, and are not checked. The test prints a MEASURE line for every loop,
+lane delay and goodput, the uncorrectable codewords of each window, and the
+ratios.
+
+The simulator runs the top-level testbench at about 1,100 cycles per second
+on one core, and top_goodput takes about SIMCYCLES cycles, which is about
+SIMMINUTES minutes. SPREAD
 
 Goodput against lane capacity
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -479,4 +504,4 @@ even mix, with random skew up to 48 beats, no errors and full load in both
 directions. The summed lane capacity in flits per cycle is
 C = sum of 5 r / (34 + 1/N) over the lanes, where r is 0.922 for PAM4 and 0.461
 for NRZ and N is MARKER_IVL. Goodput at B's RX client must be at least 98% of
-C in every configuration.
+C in every configuration. Each window also checks the lane shares.
