@@ -74,8 +74,10 @@ Selective replay is predicted as follows.
 * A NAK bit that reached the TX intact allows one replay of its number,
   seen on the lanes within 2,500 cycles after the NAK arrived. NAKs for the
   same number that arrive before that replay is seen are merged into it, as
-  holdoff does. The 2,500 cycles cover a full NAK record queue scanned one
-  number per cycle.
+  holdoff does, which also covers the second copy of every NAK. The 2,500
+  cycles cover a full NAK record queue scanned one number per cycle.
+* Every replay is placed twice, so a second copy of the same number is
+  allowed within 300 cycles of the first.
 * The model follows O from the acks that reached the TX. A replay that no NAK
   allows must be of a number that was O for at least ACK_TIMEOUT cycles, with
   300 cycles of slack at the end of that interval for the TX's decode
@@ -474,6 +476,9 @@ a window that starts once the link has settled:
   hold about 100 uncorrectable codewords per direction,
 * error-free, at the same lane delay, after the errors stop and 4 loops plus
   3 NAK periods plus 2,000 cycles have passed, over 20,000 cycles.
+
+NAK_PERIOD is 1024 at every loop up to 424 cycles and 2048 above, so that it
+exceeds the loop with room for twice HOLDOFF_PERIOD (256).
 
 The with-errors figure is measured at the 1 us loop and at 1 us and 2 us of
 lane round trip (lane delays of 180 and 360 cycles). The error-free figure is

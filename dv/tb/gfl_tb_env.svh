@@ -125,7 +125,7 @@ class gfl_tb_env;
     loss_uncorr = 8;
     nobeat_timeout = 1024;
     nak_period = 1024;
-    holdoff_period = 512;
+    holdoff_period = 256;
     ack_timeout = 8192;
     status_period = 256;
     init_period = 64;

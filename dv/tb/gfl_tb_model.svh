@@ -60,6 +60,7 @@ class gfl_tb_dir_model;
   // and O is followed from the acks this sender was given.
   longint credit_last[longint];  // arrival of the newest NAK naming the number
   longint credit_life;
+  longint pair_first[longint];  // first copy of a replay placed twice
   longint nak_named[longint];  // first cycle a NAK for the number left the far RX
   longint acked;  // newest peer ack given to this sender
   longint o_value[$];  // O as the model saw it, newest last
@@ -294,14 +295,22 @@ class gfl_tb_dir_model;
     return 1'b0;
   endfunction
 
+  // Every replay is placed twice, on two lanes when two can take it, so the
+  // second copy is allowed within 300 cycles of the first.
   function void check_replay(gfl_lane_model lane, longint index, longint cycle);
     checked_replays++;
+    if (pair_first.exists(index) && cycle - pair_first[index] <= 300) begin
+      pair_first.delete(index);
+      return;
+    end
     if (credit_last.exists(index) && credit_last[index] < cycle && cycle - credit_last[index] <= credit_life) begin
       credit_last.delete(index);
+      pair_first[index] = cycle;
       return;
     end
     if (timeout_explains(index, cycle)) begin
       timeout_replays++;
+      pair_first[index] = cycle;
       return;
     end
     unexplained_replays++;
@@ -321,8 +330,9 @@ class gfl_tb_dir_model;
     return missing;
   endfunction
 
-  // Duplicates come only from a second good copy: a replay of a number whose
-  // copy may have arrived, a repeated replay, or a replay at the ack timeout.
+  // Duplicates come only from a second good copy: the twin of a replay, a
+  // repeated replay, a replay at the ack timeout, or a replay of a number
+  // whose copy may have arrived.
   function longint dup_bound();
     longint bound = timeout_replays;
     foreach (replays[i]) begin

@@ -842,7 +842,16 @@ class gfl_top_tests;
   task goodput_point(string label, int delay, int loop, bit with_errors, bit in_range, bit check_target);
     real errors_ab, errors_ba, clean_ab, clean_ba;
     real capacity = lane_capacity(env.lane_mask);
+    int nak_period = loop + 600 > 1024 ? 2048 : 1024;
     set_delay(delay);
+    // NAK_PERIOD must exceed the loop with room for twice the holdoff
+    if (nak_period != env.nak_period) begin
+      env.nak_period = nak_period;
+      fork
+        env.write(0, GFL_REG_NAK_PERIOD, nak_period);
+        env.write(1, GFL_REG_NAK_PERIOD, nak_period);
+      join
+    end
     if (with_errors) begin
       env.set_injection(1'b1);
       env.clocks(4 * loop + 4000);
