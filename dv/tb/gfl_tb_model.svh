@@ -265,7 +265,7 @@ class gfl_tb_dir_model;
     o_value.push_back(value + 1);
     o_since.push_back(cycle);
     o_until.push_back(-1);
-    if (o_value.size() > 32) begin
+    if (o_value.size() > 256) begin
       void'(o_value.pop_front());
       void'(o_since.pop_front());
       void'(o_until.pop_front());
