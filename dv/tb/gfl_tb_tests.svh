@@ -289,10 +289,10 @@ class gfl_top_tests;
     loop = -1;
     foreach (values[i]) total += values[i];
     if (values.size() > 0) loop = total / values.size();
-    values.sort();
     if (values.size() > 0) begin
-      $display("INFO loop probe: %0d samples from %0d to %0d, mean %0d cycles", values.size(), values[0],
-               values[values.size()-1], loop);
+      string line = "";
+      foreach (values[i]) line = {line, $sformatf(" %0d", values[i])};
+      $display("INFO loop probe samples:%s, mean %0d cycles", line, loop);
     end
     if (loop < 0) env.error("no loop probe sample without a replay");
     env.write(0, GFL_REG_WINDOW, env.window);
