@@ -327,6 +327,7 @@ class gfl_tb_dir_model;
       if (missing < 5) env.error($sformatf("%s: flit %0d was lost and no NAK named it", name, i));
       missing++;
     end
+    if (missing > 0) $display("INFO %s: %0d lost flits never NAKed", name, missing);
     return missing;
   endfunction
 
@@ -343,8 +344,8 @@ class gfl_tb_dir_model;
   endfunction
 
   function void summary();
-    $display("INFO %s model: %0d first transmissions, %0d marks, %0d NAK bits, %0d replays checked (%0d by ack timeout)",
-             name, checked_first, checked_marks, checked_nak_bits, checked_replays, timeout_replays);
+    $display("INFO %s model: %0d first transmissions, %0d marks, %0d NAK bits, %0d replays checked (%0d by ack timeout, %0d unexplained)",
+             name, checked_first, checked_marks, checked_nak_bits, checked_replays, timeout_replays, unexplained_replays);
   endfunction
 
   // INITs sent in a cycle range whose payload matches value under mask

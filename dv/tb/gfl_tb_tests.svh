@@ -248,6 +248,7 @@ class gfl_top_tests;
       if (!eligible[l]) continue;
       line = {line, $sformatf(" %0d:%0d/%0.0f", l, first[l], expected)};
       if (deviation > tolerance || -deviation > tolerance) begin
+        line = {line, "(out)"};
         env.error($sformatf("%s: lane %0d carried %0d first transmissions of %0d, model expects %0.0f within %0.0f",
                             env.model[dir].name, l, first[l], total, expected, tolerance));
       end
