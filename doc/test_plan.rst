@@ -498,8 +498,13 @@ lane delay and goodput, the uncorrectable codewords of each window, and the
 ratios.
 
 The simulator runs the top-level testbench at about 1,100 cycles per second
-on one core, and top_goodput takes about SIMCYCLES cycles, which is about
-SIMMINUTES minutes. SPREAD
+of one core. top_goodput runs about 510,000 cycles, which took 450 s of CPU
+time, and the run lengths above were chosen to keep it under 10 minutes.
+
+We ran seeds 1 and 2 by hand to see the spread. The error-free figures at
+every lane delay were 1.0742 to 1.0755 flits per cycle in both directions,
+99.2% to 99.3% of C, so they vary by about 0.1% between seeds and windows.
+The rest of C is taken by STATUS and NAK flits. SPREAD_ERRORS
 
 Goodput against lane capacity
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
