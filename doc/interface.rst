@@ -1192,9 +1192,10 @@ cycle, so no retired number keeps a holdoff bit.
 
 The ack timeout fires when O has not changed for ACK_TIMEOUT cycles while N
 differs from O. It replays O alone, ignoring holdoff, and its timer restarts
-when O changes and when it fires. ACK_TIMEOUT should exceed the complete round
-trip plus two NAK periods, so that it acts only when every NAK for O has been
-lost.
+when O changes and when it fires. A timeout read that waits for its replay
+buffer bank or for room in the replay output is dropped if an ack moves O
+first. ACK_TIMEOUT should exceed the complete round trip plus two NAK periods,
+so that it acts only when every NAK for O has been lost.
 
 Note that long RX backpressure at the far side holds O, so the ack timeout
 then replays O about every ACK_TIMEOUT cycles and the far RX drops those
