@@ -129,6 +129,13 @@ class gfl_lane_model;
     return delay + gfl_tb_beats_to_cycles(skew, rate);
   endfunction
 
+  // The delay line holds no more beats than the delay accounts for. After
+  // the delay is cut, the RX drains the excess at about one beat in 20
+  // cycles, since it takes at most one beat per cycle.
+  function bit settled();
+    return line.size() <= total_delay() + 4;
+  endfunction
+
   // The next beat of the TX lane is a marker: after reset, enable or lane
   // soft reset.
   function void restart(int ivl);

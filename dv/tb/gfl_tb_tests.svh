@@ -818,13 +818,27 @@ class gfl_top_tests;
     finish_traffic(1'b1, 30000);
   endtask
 
+  // Sets the lane delay and waits until every delay line holds just that
+  // delay, which after a cut takes thousands of cycles
+  task change_delay(int delay);
+    longint deadline = env.cycle + 20000;
+    bit settled = 1'b0;
+    set_delay(delay);
+    while (!settled && env.cycle < deadline) begin
+      env.clocks(50);
+      settled = 1'b1;
+      for (int d = 0; d < 2; d++) for (int l = 0; l < 8; l++) if (!env.lanes[d][l].settled()) settled = 1'b0;
+    end
+    if (!settled) env.error($sformatf("lane delay lines not settled at %0d cycles", delay));
+    env.clocks(2 * delay + 400);
+  endtask
+
   // Lane delay that gives the wanted complete loop. The loop grows by two
   // lane delays, so a few corrections settle it.
   task find_delay(int target, int first_guess, output int delay, output int loop);
     delay = first_guess;
     for (int step = 0; step < 4; step++) begin
-      set_delay(delay);
-      env.clocks(2 * delay + 400);
+      change_delay(delay);
       measure_loop(9, loop);
       $display("INFO loop %0d cycles at a lane delay of %0d", loop, delay);
       if (loop <= 0 || (loop >= target - 4 && loop <= target + 4)) break;
@@ -845,7 +859,7 @@ class gfl_top_tests;
     real errors_ab, errors_ba, clean_ab, clean_ba;
     real capacity = lane_capacity(env.lane_mask);
     int nak_period = loop + 600 > 1024 ? 2048 : 1024;
-    set_delay(delay);
+    change_delay(delay);
     // NAK_PERIOD must exceed the loop with room for twice the holdoff
     if (nak_period != env.nak_period) begin
       env.nak_period = nak_period;
@@ -898,14 +912,14 @@ class gfl_top_tests;
     start_cycle = env.cycle;
 
     // LOOPS UNDER THE TEST'S ERRORS
-    find_delay(360, 80, delay_1us, loop_1us);
-    find_delay(720, delay_1us + 180, delay_2us, loop_2us);
+    // Delays only grow from here on, because a cut delay takes thousands of
+    // cycles to drain from the lane models.
     find_delay(72, 1, delay_min, loop_min);
-    set_delay(180);
-    env.clocks(800);
+    find_delay(360, 1 + (360 - loop_min) / 2, delay_1us, loop_1us);
+    change_delay(180);
     measure_loop(9, loop_lane_1us);
-    set_delay(360);
-    env.clocks(1200);
+    find_delay(720, 180 + (720 - loop_lane_1us) / 2, delay_2us, loop_2us);
+    change_delay(360);
     measure_loop(9, loop_lane_2us);
     capacity = lane_capacity(env.lane_mask);
     $display("MEASURE top_goodput_loop %0d cycles", loop_1us);
@@ -923,10 +937,10 @@ class gfl_top_tests;
     // GOODPUT UNDER FULL LOAD
     full_load();
     start_traffic(64'd1 << 40, 64'd1 << 40);
-    goodput_point("loop_1us", delay_1us, loop_1us, 1'b1, 1'b1, 1'b1);
-    goodput_point("loop_2us", delay_2us, loop_2us, 1'b0, 1'b1, 1'b0);
     goodput_point("loop_min", delay_min, loop_min, 1'b0, 1'b1, 1'b0);
+    goodput_point("loop_1us", delay_1us, loop_1us, 1'b1, 1'b1, 1'b1);
     goodput_point("lane_rt_1us", 180, loop_lane_1us, 1'b1, 1'b0, 1'b0);
+    goodput_point("loop_2us", delay_2us, loop_2us, 1'b0, 1'b1, 1'b0);
     goodput_point("lane_rt_2us", 360, loop_lane_2us, 1'b1, 1'b0, 1'b0);
     stop_traffic();
     finish_traffic(1'b1, 100000);
