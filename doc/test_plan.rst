@@ -467,7 +467,12 @@ its reset value of 1024 and random symbol errors on every lane, which make
 one codeword in 200 uncorrectable and half of the others correctable. The
 test searches the lane delay that gives a loop of 360 cycles (1 us) within 4
 cycles, and likewise 720 cycles (2 us), and it probes the loop at a lane delay
-of one cycle, which is the shortest loop the link can have. Both directions
+of one cycle, which is the shortest loop the link can have. The lane delay
+only grows during the test, from the shortest loop to the 2 us lane round
+trip. After every change the test waits until each lane model's delay line
+holds no more beats than the new delay, because the lane model delivers at
+most one beat per cycle and drains a cut delay over thousands of cycles,
+during which the loop is longer than the delay says. Both directions
 are then fully loaded with RX clients always ready. At each lane delay
 goodput is measured as the flits delivered per cycle at each RX client over
 a window that starts once the link has settled:
