@@ -458,8 +458,8 @@ the acceptance of a first transmission at A's TX client to the cycle A's oldest
 unacknowledged number (rb_oldest) passes it. The loop probe sets WINDOW to 2
 at A, sends lone flits with both clients idle, and times each from its
 acceptance to the cycle s_axis_tready rises again. It takes nine samples,
-drops those whose flit was replayed and prints every sample and the mean
-of the rest. The probe runs with the test's own errors on the lanes, so
+drops those whose flit was replayed, and prints the others and their
+mean. The probe runs with the test's own errors on the lanes, so
 correcting codewords add their decode latency to the loop.
 
 top_goodput runs eight PAM4 lanes with skew up to 8 beats, STATUS_PERIOD at
