@@ -502,14 +502,18 @@ delay, and are not checked. The test prints a MEASURE line for every loop,
 lane delay and goodput, the uncorrectable codewords of each window, and the
 ratios.
 
-The simulator runs the top-level testbench at about 1,100 cycles per second
-of one core. top_goodput runs about 510,000 cycles, which took 450 s of CPU
-time, and the run lengths above were chosen to keep it under 10 minutes.
+The simulator runs the top-level testbench at about 1,000 to 1,100 cycles per
+second of one core. top_goodput runs about 500,000 cycles, which took 494 s
+of CPU time on seed 1, and the run lengths above were chosen to keep it under
+10 minutes.
 
-We ran seeds 1 and 2 by hand to see the spread. The error-free figures at
-every lane delay were 1.0742 to 1.0755 flits per cycle in both directions,
-99.2% to 99.3% of C, so they vary by about 0.1% between seeds and windows.
-The rest of C is taken by STATUS and NAK flits. SPREAD_ERRORS
+We ran seeds 1 and 2 on the first release's go-back replay and seed 1 on
+selective replay. The error-free figures at every lane delay and on every run
+were 1.0742 to 1.0755 flits per cycle in both directions, 99.2% to 99.3% of
+C, so they vary by about 0.1%. The rest of C is taken by STATUS and NAK
+flits. With errors at the 1 us loop, seed 1 on selective replay gave 95.5%
+(A to B) and 96.2% (B to A) of the error-free figure, with 103 and 86
+uncorrectable codewords in the window.
 
 Goodput against lane capacity
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
