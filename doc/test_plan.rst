@@ -507,13 +507,43 @@ second of one core. top_goodput runs about 500,000 cycles, which took 494 s
 of CPU time on seed 1, and the run lengths above were chosen to keep it under
 10 minutes.
 
-We ran seeds 1 and 2 on the first release's go-back replay and seed 1 on
-selective replay. The error-free figures at every lane delay and on every run
-were 1.0742 to 1.0755 flits per cycle in both directions, 99.2% to 99.3% of
-C, so they vary by about 0.1%. The rest of C is taken by STATUS and NAK
-flits. With errors at the 1 us loop, seed 1 on selective replay gave 95.5%
-(A to B) and 96.2% (B to A) of the error-free figure, with 103 and 86
-uncorrectable codewords in the window.
+We ran seeds 1, 2 and 3 on selective replay, seed 1 in the suite and the
+others by hand (+seed=2, +seed=3). The error-free figures at every lane delay
+and on every seed were 1.0742 to 1.0755 flits per cycle in both directions,
+99.2% to 99.3% of C, so they vary by about 0.1%. The rest of C is taken by
+STATUS and NAK flits. With errors the spread is much wider, because a few
+losses whose replay is lost as well stall the window for a second NAK round
+and dominate the result:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 18 27 27
+
+   * - Seed
+     - Lane delay
+     - Loop
+     - 1 us loop, A to B
+     - 1 us loop, B to A
+   * - 1
+     - 43
+     - 361
+     - 95.5%
+     - 96.2%
+   * - 2
+     - 44
+     - 356
+     - 99.5%
+     - 93.8%
+   * - 3
+     - 41
+     - 362
+     - 97.9%
+     - 93.7%
+
+Each window held 86 to 105 uncorrectable codewords per direction. Over the
+six figures the mean is 96.1% and the range 93.7% to 99.5%, so one seed of
+90,000 cycles can move by several percent, and a single run passing or
+failing the 98% target says little on its own.
 
 Goodput against lane capacity
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
