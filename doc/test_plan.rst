@@ -509,11 +509,9 @@ of CPU time on seed 1, and the run lengths above were chosen to keep it under
 
 We ran seeds 1, 2 and 3 on selective replay, seed 1 in the suite and the
 others by hand (+seed=2, +seed=3). The error-free figures at every lane delay
-and on every seed were 1.0742 to 1.0755 flits per cycle in both directions,
+and on every seed were 1.0743 to 1.0755 flits per cycle in both directions,
 99.2% to 99.3% of C, so they vary by about 0.1%. The rest of C is taken by
-STATUS and NAK flits. With errors the spread is much wider, because a few
-losses whose replay is lost as well stall the window for a second NAK round
-and dominate the result:
+STATUS and NAK flits. With errors the spread is much wider:
 
 .. list-table::
    :header-rows: 1
@@ -542,8 +540,10 @@ and dominate the result:
 
 Each window held 86 to 105 uncorrectable codewords per direction. Over the
 six figures the mean is 96.1% and the range 93.7% to 99.5%, so one seed of
-90,000 cycles can move by several percent, and a single run passing or
-failing the 98% target says little on its own.
+90,000 cycles can move by several percent. We have not traced which losses
+cost the most. The RTL we ran placed every replay once (CNT_DUP was 0), and
+the Interface specification (Replay) expects a loss whose single replay is
+lost as well to stall the window for a second NAK round.
 
 Goodput against lane capacity
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
