@@ -56,13 +56,69 @@ the lane decoder against a stream built in SystemVerilog with planted faults
 (ref_lane_decoder_selftest). Vector files are written by scripts in scripts/
 with galois or zlib and committed under dv/tests/cases/.
 
+Reference model
+---------------
+
+The model sees both directions' lane streams as the lane decoders record
+them, with each codeword's fate at the far RX (intact, uncorrectable or
+dropped). From these it predicts the replays, the NAKs and the counters of
+each end. The RTL's internal state is never read.
+
+Selective replay is predicted as follows.
+
+* Every NAK bit must name a number whose copies the lanes have all destroyed
+  so far, or one the far lane may have lost while out of lock.
+* A number whose first transmission was destroyed, and which no good copy
+  reached within 300 cycles of the loss, must be named by a NAK and must be
+  replayed.
+* A NAK bit that reached the TX intact allows one replay of its number,
+  seen on the lanes within 2,500 cycles after the NAK arrived. NAKs for the
+  same number that arrive before that replay is seen are merged into it, as
+  holdoff does, which also covers the second copy of every NAK. The 2,500
+  cycles cover a full NAK record queue scanned one number per cycle.
+* Every replay is placed twice, so a second copy of the same number is
+  allowed within 300 cycles of the first.
+* The model follows O from the acks that reached the TX. A replay that no NAK
+  allows must be of a number that was O for at least ACK_TIMEOUT cycles, with
+  300 cycles of slack at the end of that interval for the TX's decode
+  latency. Each such replay counts towards the ack timeouts.
+* Any other replay fails the test. A go-back replay of numbers past the NAKed
+  one is therefore an error.
+* The duplicates counted from good copies at the far RX may not exceed the
+  timeout replays, plus the repeated replays of a number, plus the numbers
+  that may have been lost at a lane's loss of lock.
+
 Counters whose value the traffic fixes are compared exactly. These are
-CNT_TX_FLITS, CNT_RX_FLITS, and per lane LANE_CNT_UNCORR and
-LANE_CNT_CORRECTED, since the lane model knows every error it injected and
-puts at most 15 into a codeword it means to be correctable. Counters that
-depend on timing (LANE_CNT_CODEWORDS, CNT_NAK_TX, CNT_REPLAY_FLITS,
-CNT_GOBACK, CNT_DUP) are checked against bounds from the model, and the NAK
-and replay counters must be zero in runs without lost codewords.
+CNT_TX_FLITS, CNT_RX_FLITS, CNT_REPLAY_FLITS, CNT_NAK_TX, CNT_NAK_RX, CNT_DUP,
+and per lane LANE_CNT_UNCORR, LANE_CNT_CORRECTED and LANE_TX_DATA, since the
+lane model knows every error it injected and puts at most 15 into a codeword
+it means to be correctable. LANE_TX_DATA of lane l is the number of DATA flits,
+first transmissions and replays, that the lane stream carried, and tests clear
+and read it with no traffic in flight. CNT_NAK_DROP must be 0, since no test
+yet fills the NAK queue. The other counters are checked against bounds:
+
+* CNT_ACK_TIMEOUT from the replays that only the ack timeout explains up to
+  the lost NAKs and replays plus one, and 0 in runs without lost codewords,
+* CNT_LOST from the numbers the far RX must have found lost up to the DATA
+  copies destroyed,
+* LANE_CNT_CODEWORDS within a few codewords of the lane stream's count.
+
+The NAK and replay counters must be zero in runs without lost codewords.
+
+Lane shares
+~~~~~~~~~~~
+
+The model predicts each lane's share of first transmissions from the weighted
+deficit rule. A lane that is running, enabled for data and reported locked by
+the far RX has weight 2 at PAM4 and 1 at NRZ, and its share is its weight over
+the sum. Every goodput window checks each lane's first transmissions against
+that share of the window's total. The tolerance is 2% of the lane's share, plus
+the replays, NAKs and STATUS flits the lane carried in the window, plus ten
+flits. A flit of another kind takes a slot that a first transmission would
+have had, so a lane that carries more replays or NAKs loses that many, and the
+ten flits cover the codewords cut by the window's edges. Note that at full load
+every lane's queue stays full, so the shares are set by the lane rates, which
+are in the same 2 to 1 ratio as the weights.
 
 Unless a row says otherwise, a top-level test programs MARKER_IVL to 16 at
 both ends (a full hunt at 1024 would take about 6 M cycles), uses bit offsets
@@ -180,7 +236,9 @@ Top-level tests
    * - top_goodput
      - 2
      - see Measured targets
-     - measurements present, target compared and reported
+     - goodput with errors at the 1 us loop at least 98% of error-free,
+       error-free within 2% of the lane capacity at every loop in range, lane
+       shares
    * - top_goodput_mix
      - 3
      - see Measured targets
@@ -549,25 +607,95 @@ Goodput, complete loop
 
 The requirements' round trip is read as the complete flit loop, which runs from
 the acceptance of a first transmission at A's TX client to the cycle A's oldest
-unacknowledged number (rb_oldest) passes it. The loop is averaged over flits
-that were not replayed. top_goodput runs eight PAM4 lanes with both directions
-fully loaded, RX clients always ready and random symbol errors that make about
-one codeword in 200 uncorrectable on every lane. The lane delay is chosen so
-that the measured loop is 360 cycles (1 us) under these error conditions, and
-an error-free run at the same lane delay gives the reference figure. Goodput is
-the number of flits delivered per cycle at B's RX client over a window that
-starts once the link is UP and the replay window has filled once. The target is
-98% of the error-free figure. The test prints the loop, the lane delay, both
-goodputs and their ratio.
+unacknowledged number (rb_oldest) passes it. The loop probe sets WINDOW to 2
+at A, sends lone flits with both clients idle, and times each from its
+acceptance to the cycle s_axis_tready rises again. It takes nine samples,
+drops those whose flit was replayed, and prints the others and their
+mean. The probe runs with the test's own errors on the lanes, so
+correcting codewords add their decode latency to the loop.
 
-Goodput, lane delay
-~~~~~~~~~~~~~~~~~~~
+top_goodput runs eight PAM4 lanes with skew up to 8 beats, STATUS_PERIOD at
+its reset value of 1024 and random symbol errors on every lane, which make
+one codeword in 200 uncorrectable and half of the others correctable. The
+test searches the lane delay that gives a loop of 360 cycles (1 us) within 4
+cycles, and likewise 720 cycles (2 us), and it probes the loop at a lane delay
+of one cycle, which is the shortest loop the link can have. The lane delay
+only grows during the test, from the shortest loop to the 2 us lane round
+trip. After every change the test waits until each lane model's delay line
+holds no more beats than the new delay, because the lane model delivers at
+most one beat per cycle and drains a cut delay over thousands of cycles,
+during which the loop is longer than the delay says. Both directions
+are then fully loaded with RX clients always ready. At each lane delay
+goodput is measured as the flits delivered per cycle at each RX client over
+a window that starts once the link has settled:
 
-The same test also runs with the round trip read as lane delay alone, at 1 us
-and 2 us (180 and 360 cycles each way), and prints goodput for each beside the
-window bound min(C, W / L), where C is the summed lane capacity below, W the
-window and L the measured loop in cycles. These figures are reported, not
-checked against 98%.
+* with errors, after 4 loops plus 4,000 cycles, over 90,000 cycles, which
+  hold about 100 uncorrectable codewords per direction,
+* error-free, at the same lane delay, after the errors stop and 4 loops plus
+  3 NAK periods plus 2,000 cycles have passed, over 20,000 cycles.
+
+NAK_PERIOD is 1024 at every loop up to 424 cycles and 2048 above, so that it
+exceeds the loop with room for twice HOLDOFF_PERIOD (256).
+
+The with-errors figure is measured at the 1 us loop and at 1 us and 2 us of
+lane round trip (lane delays of 180 and 360 cycles). The error-free figure is
+measured at each of these and at the 2 us and shortest loops. The test fails
+when, in either direction:
+
+* goodput with errors at the 1 us loop is below 98% of the error-free figure,
+* the error-free figure at the 1 us, 2 us or shortest loop is below 98% of
+  the summed lane capacity C given below.
+
+The specified range starts at 200 ns (72 cycles), which is shorter than the
+link's own share of the loop, so its low end is measured at the shortest loop
+the link has. The lane round trip figures are printed beside the window bound
+min(C, W / L), where W is the window and L the loop probed at that lane
+delay, and are not checked. The test prints a MEASURE line for every loop,
+lane delay and goodput, the uncorrectable codewords of each window, and the
+ratios.
+
+The simulator runs the top-level testbench at about 1,000 to 1,100 cycles per
+second of one core. top_goodput runs about 500,000 cycles, which took 494 s
+of CPU time on seed 1, and the run lengths above were chosen to keep it under
+10 minutes.
+
+We ran seeds 1, 2 and 3 on selective replay, seed 1 in the suite and the
+others by hand (+seed=2, +seed=3). The error-free figures at every lane delay
+and on every seed were 1.0743 to 1.0755 flits per cycle in both directions,
+99.2% to 99.3% of C, so they vary by about 0.1%. The rest of C is taken by
+STATUS and NAK flits. With errors the spread is much wider:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 18 27 27
+
+   * - Seed
+     - Lane delay
+     - Loop
+     - 1 us loop, A to B
+     - 1 us loop, B to A
+   * - 1
+     - 43
+     - 361
+     - 95.5%
+     - 96.2%
+   * - 2
+     - 44
+     - 356
+     - 99.5%
+     - 93.8%
+   * - 3
+     - 41
+     - 362
+     - 97.9%
+     - 93.7%
+
+Each window held 86 to 105 uncorrectable codewords per direction. Over the
+six figures the mean is 96.1% and the range 93.7% to 99.5%, so one seed of
+90,000 cycles can move by several percent. We have not traced which losses
+cost the most. The RTL we ran placed every replay once (CNT_DUP was 0), and
+the Interface specification (Replay) expects a loss whose single replay is
+lost as well to stall the window for a second NAK round.
 
 Goodput against lane capacity
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -577,4 +705,4 @@ even mix, with random skew up to 48 beats, no errors and full load in both
 directions. The summed lane capacity in flits per cycle is
 C = sum of 5 r / (34 + 1/N) over the lanes, where r is 0.922 for PAM4 and 0.461
 for NRZ and N is MARKER_IVL. Goodput at B's RX client must be at least 98% of
-C in every configuration.
+C in every configuration. Each window also checks the lane shares.
