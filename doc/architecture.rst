@@ -353,7 +353,8 @@ Replay pipeline
 gfl_replay keeps the flit store, the acks, the holdoff vectors, the ack
 timeout and the read and output stages. gfl_replay_nak holds the NAK record
 queue, the load mask and the scan, and hands one candidate number per cycle to
-the issue stage. A NAK taken in cycle 0 is offered as a replay in cycle 5:
+the issue stage. A NAK taken in cycle 0 is offered as a replay in cycle 5,
+and every number read is offered twice:
 
 .. list-table::
    :header-rows: 1
@@ -382,7 +383,7 @@ the issue stage. A NAK taken in cycle 0 is offered as a replay in cycle 5:
      - the RAM returns the flit, which lands in the output queue
    * - 5
      - offer
-     - rb_rp_valid, held until gfl_spray takes it
+     - both copies on rb_rp_valid, each held until gfl_spray takes it
 
 The queue has 4 records because a record scans at one number per cycle and
 NAK flits arrive at most one per cycle, usually with few numbers each, so 4
@@ -409,16 +410,38 @@ does not wait for the new O. The holdoff bit is read from the vectors as they
 stand in that cycle. A candidate that fails is dropped without a read and the
 scan moves on in the same cycle. A candidate that passes is read unless its
 bank is written by gfl_spray in this cycle or the output queue has no room, and
-then the candidate waits and the scan stalls behind it. Every read sets the
-number's bit in hold_now.
+then the candidate waits and the scan stalls behind it.
+
+Every read sets the number's bit in hold_now. Because the read has just been
+checked against O after this cycle's acks, a bit is set only for a number in
+[O, N). An ack taken in cycle t moves O at the end of t, and in cycle t+1 it
+clears the bits from the old O up to the new one in both vectors. That clear
+wins over a read setting the same bit in t+1. Such a read can only be for S+1024
+of a retired S, written in the same cycle as the ack, and losing its bit costs
+at most one more replay. A retired number therefore keeps its bit for one cycle
+at most, which the checker allows by bounding the bits with O of the previous
+cycle.
 
 When the ack timer fires, a request to read O is raised in the next cycle and
 goes ahead of the candidate. It waits like a candidate for its bank and for
 room, ignores holdoff, and is dropped if an ack moves O first.
 
-The output queue holds 4 flits, counting reads in flight, which is enough to
-stream one replay per cycle without looking at sp_rb_rp_ready. Port 1 offers
-the second entry so gfl_spray can drain two per cycle.
+Every read is placed twice, and the far RX drops the later copy as a
+duplicate, so that a second NAK round needs both copies of a replay to be lost.
+The output queue holds one entry per read, and every entry is offered twice.
+Port 0 offers the head. Port 1 offers the head again, so gfl_spray places the
+two copies on two different lanes in one cycle when two replay lanes have room.
+When gfl_spray takes port 0 alone, copy_q records that the head's first copy
+has left, and from the next cycle port 0 offers the second copy and port 1 the
+next entry. An entry leaves once both copies are taken.
+
+The queue holds 4 entries, counting reads in flight. A read issued in cycle t
+holds its entry in t+1 and t+2 when both copies are taken at once, so 4 entries
+are enough to stream one number (two flits) per cycle without looking at
+sp_rb_rp_ready. When only one replay lane has room, the queue drains at one
+flit per cycle and the reads stop once it is full. An ack that retires a number
+whose copies are already queued does not withdraw them, and the far RX drops
+them as duplicates.
 
 Requests that meet in the replay pipeline are settled as follows.
 
@@ -436,6 +459,10 @@ Requests that meet in the replay pipeline are settled as follows.
      - write first, the read waits
    * - Candidate whose number another record read meanwhile
      - dropped at issue by its holdoff bit
+   * - Ack clear and a read setting the same holdoff bit
+     - the clear wins and the bit ends clear
+   * - gfl_spray taking port 0 alone
+     - the second copy moves to port 0, the next entry to port 1
    * - NAK with 4 records queued, the head loading in the same cycle
      - dropped and counted
    * - lc_flush
@@ -474,8 +501,8 @@ RAMs and buffers
      - FIFO
      - flops
    * - replay output stage
-     - 4 flits
-     - FIFO
+     - 4 flits, each offered twice
+     - FIFO, 2 reads
      - flops
    * - NAK record queue
      - 4 records of base[11:5] and a 512-bit map, 2076 bits
@@ -496,3 +523,49 @@ RAMs and buffers
 
 The bitmaps (resequencer occupancy, lost set, NAK timers and holdoff vectors)
 are flops as well.
+
+Goodput and the window
+----------------------
+
+The second release must deliver at least 98% of the error-free goodput with
+eight PAM4 lanes, a complete loop of 1 us (360 cycles) and one uncorrectable
+codeword in 200 per lane. The budget below counts what errors take away from
+the error-free figure. STATUS flits and markers are left out, because the
+error-free run carries them as well.
+
+We use these figures:
+
+* C = 1.085 flits per cycle, the summed capacity of eight PAM4 lanes.
+* p = 1/200, the chance that a codeword, and with it each flit it carries, is
+  lost. Each lane sends 0.922 / 34 = 0.027 codewords per cycle, so the eight
+  lanes lose one codeword about every 920 cycles (1.09 x 10^-3 per cycle).
+* W = 1022 flits, the most that can be outstanding, which lasts
+  W / C = 942 cycles at full rate.
+
+The terms per direction are:
+
+* Replays. Every lost flit is replayed twice, so the replays take 2p of the
+  slots, and the client gets 1 / (1 + 2p) = 99.0% of C.
+* NAK flits. The five numbers of a lost codeword normally become lost
+  together, when the lane's next codeword moves its mark past them, so one NAK
+  flit covers them. Every NAK is placed twice on the other direction's lanes,
+  2 x 1.09 x 10^-3 = 2.2 x 10^-3 flits per cycle, 0.2% of C. With both
+  directions loaded, each direction carries the NAKs of the other.
+* Recovery of one loss. A lost flit is acked about two loops plus its
+  detection after its first send, 765 to 820 cycles. The window lasts 942
+  cycles from that send, so a single loss never stalls the window and costs
+  nothing beyond its replays.
+* Second NAK round. A loss needs a second round only if both copies of its
+  NAK, or both copies of one of its up to five replays, are lost. That is
+  about 6 p^2 = 1.5 x 10^-4 per lost codeword with independent lanes, and we
+  budget one in 4,000 to allow for copies that share a codeword pair. The far
+  RX NAKs the number again one to two NAK periods later, so at the reset
+  NAK_PERIOD of 1024 the loss is recovered after 1,790 to 2,870 cycles and the
+  window stalls for 850 to 1,930 cycles, about 1,400 on average. The cost is
+  1.09 x 10^-3 / 4000 x 1400 = 0.04% of the cycles.
+* Ack timeout. O waits for ACK_TIMEOUT only when every NAK for it has been
+  lost, which is far rarer than a second round, so it is left out.
+
+The expected goodput is then 0.990 x (1 - 0.002) x (1 - 0.0004), about 98.8% of
+the error-free figure, a margin of 0.8 points. Without the second copies a
+second round followed about 3% of losses and cost about 4.5% by itself.

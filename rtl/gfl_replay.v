@@ -51,14 +51,13 @@ module gfl_replay (
   output wire rb_ev_ack_timeout;
   output wire rb_ev_ack_err;
 
-  // Two offers, one read in flight and one read issued, so replays stream at
-  // one per cycle without looking at ready.
+  // One entry offered, one read landing and one read issued, so replays
+  // stream at one number (two copies) per cycle without looking at ready.
   localparam integer OUT_DEPTH = 4;
   localparam integer OUT_PTR_W = 2;
   localparam [OUT_PTR_W:0] OUT_FULL = 3'd4;
   localparam [OUT_PTR_W:0] OUT_NONE = 3'd0;
   localparam [OUT_PTR_W:0] OUT_ONE = 3'd1;
-  localparam [OUT_PTR_W:0] OUT_TWO = 3'd2;
   localparam [OUT_PTR_W-1:0] PTR_ONE = 2'd1;
   localparam [GFL_SEQ_W-1:0] SEQ_ZERO = {GFL_SEQ_W{1'b0}};
   localparam [GFL_SEQ_W-1:0] SEQ_ONE = {{(GFL_SEQ_W - 1) {1'b0}}, 1'b1};
@@ -288,7 +287,10 @@ module gfl_replay (
 
   // HOLDOFF
   // An ack clears the numbers it retires a cycle later, from the old O up to
-  // the new one, before any of them can come back as S+1024.
+  // the new one, before any of them can come back as S+1024. The clear wins
+  // over a read of the same slot. Reads are only issued inside [O, N) after
+  // this cycle's acks, so a read can only meet the clear for S+1024, which then
+  // loses its holdoff and at worst is replayed once more.
   wire [GFL_WIN_IDX_W-1:0] read_slot = read_seq[GFL_WIN_IDX_W-1:0];
   wire [GFL_WINDOW_MAX-1:0] hold_set = issue ? INDEX_ONE << read_slot : INDEX_NONE;
   wire [GFL_WIN_IDX_W-1:0] oldest_slot = oldest_q[GFL_WIN_IDX_W-1:0];
@@ -307,11 +309,11 @@ module gfl_replay (
       hold_last_q  <= INDEX_NONE;
       hold_timer_q <= {GFL_TIMER_W{1'b0}};
     end else if (hold_rotate) begin
-      hold_now_q   <= hold_set;
+      hold_now_q   <= hold_set & ~hold_clear;
       hold_last_q  <= hold_now_q & ~hold_clear;
       hold_timer_q <= {GFL_TIMER_W{1'b0}};
     end else begin
-      hold_now_q   <= (hold_now_q & ~hold_clear) | hold_set;
+      hold_now_q   <= (hold_now_q | hold_set) & ~hold_clear;
       hold_last_q  <= hold_last_q & ~hold_clear;
       hold_timer_q <= hold_timer_next[GFL_TIMER_W-1:0];
     end
@@ -377,20 +379,29 @@ module gfl_replay (
   wire [GFL_FLIT_W-1:0] land_flit = bank_flit(bank_rdata, read_seq_q[GFL_BANK_W-1:0]);
 
   // OUTPUT QUEUE
+  // Every landed read is offered twice. Port 0 offers the head entry, and port
+  // 1 offers it again, or the entry behind it once the head's first copy has
+  // been taken alone.
   reg [OUT_DEPTH*GFL_FLIT_W-1:0] out_flit_q;
   reg [OUT_DEPTH*GFL_SEQ_W-1:0] out_seq_q;
   reg [OUT_PTR_W-1:0] out_head_q;
+  reg [OUT_PTR_W-1:0] out_second_q;  // entry offered on port 1
   reg [OUT_PTR_W-1:0] out_tail_q;
   reg [OUT_PTR_W:0] out_full_q;  // entries holding data
+  reg copy_q;  // first copy of the head taken
   reg [1:0] offer_q;
 
-  wire [OUT_PTR_W-1:0] out_head1 = out_head_q + PTR_ONE;
   wire pop0 = offer_q[0] && sp_rb_rp_ready[0];
   wire pop1 = pop0 && offer_q[1] && sp_rb_rp_ready[1];
-  wire [OUT_PTR_W:0] take_count = pop1 ? OUT_TWO : (pop0 ? OUT_ONE : OUT_NONE);
+  wire head_done = copy_q ? pop0 : pop1;
+  wire copy_d = copy_q ^ (pop0 && !pop1);
+  wire [OUT_PTR_W-1:0] out_head_d = head_done ? out_head_q + PTR_ONE : out_head_q;
+  wire [OUT_PTR_W-1:0] out_second_d = copy_d ? out_head_d + PTR_ONE : out_head_d;
+  wire [OUT_PTR_W:0] done_count = head_done ? OUT_ONE : OUT_NONE;
   wire [OUT_PTR_W:0] land_count = read_valid_q ? OUT_ONE : OUT_NONE;
   wire [OUT_PTR_W:0] issue_count = issue ? OUT_ONE : OUT_NONE;
-  wire [OUT_PTR_W:0] out_full_d = out_full_q + land_count - take_count;
+  wire [OUT_PTR_W:0] out_full_d = out_full_q + land_count - done_count;
+  wire offer_second = (out_full_d > OUT_ONE) || ((out_full_d == OUT_ONE) && !copy_d);
 
   genvar entry;
   generate
@@ -408,29 +419,35 @@ module gfl_replay (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_head_q  <= {OUT_PTR_W{1'b0}};
-      out_tail_q  <= {OUT_PTR_W{1'b0}};
-      out_full_q  <= OUT_NONE;
-      out_count_q <= OUT_NONE;
-      offer_q     <= 2'b00;
+      out_head_q   <= {OUT_PTR_W{1'b0}};
+      out_second_q <= {OUT_PTR_W{1'b0}};
+      out_tail_q   <= {OUT_PTR_W{1'b0}};
+      out_full_q   <= OUT_NONE;
+      out_count_q  <= OUT_NONE;
+      copy_q       <= 1'b0;
+      offer_q      <= 2'b00;
     end else if (lc_flush) begin
-      out_head_q  <= {OUT_PTR_W{1'b0}};
-      out_tail_q  <= {OUT_PTR_W{1'b0}};
-      out_full_q  <= OUT_NONE;
-      out_count_q <= OUT_NONE;
-      offer_q     <= 2'b00;
+      out_head_q   <= {OUT_PTR_W{1'b0}};
+      out_second_q <= {OUT_PTR_W{1'b0}};
+      out_tail_q   <= {OUT_PTR_W{1'b0}};
+      out_full_q   <= OUT_NONE;
+      out_count_q  <= OUT_NONE;
+      copy_q       <= 1'b0;
+      offer_q      <= 2'b00;
     end else begin
-      out_head_q  <= out_head_q + take_count[OUT_PTR_W-1:0];
-      out_tail_q  <= read_valid_q ? out_tail_q + PTR_ONE : out_tail_q;
-      out_full_q  <= out_full_d;
-      out_count_q <= out_count_q + issue_count - take_count;
-      offer_q     <= {out_full_d > OUT_ONE, out_full_d != OUT_NONE};
+      out_head_q   <= out_head_d;
+      out_second_q <= out_second_d;
+      out_tail_q   <= read_valid_q ? out_tail_q + PTR_ONE : out_tail_q;
+      out_full_q   <= out_full_d;
+      out_count_q  <= out_count_q + issue_count - done_count;
+      copy_q       <= copy_d;
+      offer_q      <= {offer_second, out_full_d != OUT_NONE};
     end
   end
 
   assign rb_rp_valid = offer_q;
-  assign rb_rp_seq   = {out_seq(out_seq_q, out_head1), out_seq(out_seq_q, out_head_q)};
-  assign rb_rp_flit  = {out_flit(out_flit_q, out_head1), out_flit(out_flit_q, out_head_q)};
+  assign rb_rp_seq   = {out_seq(out_seq_q, out_second_q), out_seq(out_seq_q, out_head_q)};
+  assign rb_rp_flit  = {out_flit(out_flit_q, out_second_q), out_flit(out_flit_q, out_head_q)};
 
   // EVENTS
   always @(posedge clk or negedge rst_n) begin

@@ -33,7 +33,9 @@ module gfl_replay_checker (
     input wire          cand_held,
     input wire [   3:0] write_busy,
     input wire [1023:0] hold_now_q,
-    input wire [1023:0] hold_last_q
+    input wire [1023:0] hold_last_q,
+    input wire [1023:0] hold_clear,
+    input wire          copy_q
 );
 
   wire [11:0] wr_seq0 = sp_rb_wr_seq[11:0];
@@ -164,9 +166,32 @@ module gfl_replay_checker (
   assert property (@(posedge clk) disable iff (!rst_n || lc_flush) cand_issue |-> !cand_held)
   else $error("replay read of %0d with its holdoff bit set", read_seq);
 
+  // A read loses its bit only to an ack clear of the same slot
+  wire read_sets = issue && !hold_clear[read_seq[9:0]];
+
   assert property (@(posedge clk) disable iff (!rst_n || lc_flush)
-      issue |=> hold_now_q[$past(read_seq[9:0])])
+      read_sets |=> hold_now_q[$past(read_seq[9:0])])
   else $error("replay read did not set its holdoff bit");
+
+  assert property (@(posedge clk) disable iff (!rst_n || lc_flush)
+      hold_clear != '0 |=> ($past(hold_clear) & (hold_now_q | hold_last_q)) == '0)
+  else $error("holdoff bit of a retired number survived its clear");
+
+  // Every set holdoff bit belongs to a number in [O, N). The ack's clear lands
+  // in the cycle after O moves, so O is taken from the previous cycle.
+  logic [1023:0] hold_bound;
+  logic [  11:0] bound_span;
+
+  always_comb begin
+    bound_span = sp_next_seq - oldest_q;
+    for (int k = 0; k < 1024; k++) begin
+      hold_bound[k] = bound_span >= 12'd1024 || 12'(10'(k - int'(oldest_q[9:0]))) < bound_span;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || lc_flush || flush_q)
+      ((hold_now_q | hold_last_q) & ~hold_bound) == '0)
+  else $error("holdoff bit set for a number outside [O, N), O %0d N %0d", oldest_q, sp_next_seq);
 
   // STORED DATA
   // A shadow of what was written at each slot in this session gives the data
@@ -230,7 +255,7 @@ module gfl_replay_checker (
   assert property (@(posedge clk) disable iff (!rst_n) rb_rp_valid[1] |-> rb_rp_valid[0])
   else $error("replay port 1 valid without port 0");
 
-  // Offers leave in the order the reads were issued
+  // Offers leave in the order the reads were issued, each read twice
   logic [11:0] landed[$];
   logic [11:0] landed_head;
   logic [11:0] landed_next;
@@ -249,6 +274,7 @@ module gfl_replay_checker (
         end
       end
       if (read_valid_q) begin
+        landed.push_back(expect_seq);
         landed.push_back(expect_seq);
       end
     end
@@ -304,6 +330,9 @@ module gfl_replay_checker (
   cover property (@(posedge clk) disable iff (!rst_n) ex_peer_ack_valid == 2'b11);
   cover property (@(posedge clk) disable iff (!rst_n) |hold_last_q && |hold_now_q);
   cover property (@(posedge clk) disable iff (!rst_n) rb_rp_valid == 2'b11);
+  cover property (@(posedge clk) disable iff (!rst_n) copy_q && rb_rp_valid == 2'b11 &&
+      sp_rb_rp_ready == 2'b11);
+  cover property (@(posedge clk) disable iff (!rst_n) rb_rp_valid[0] && sp_rb_rp_ready == 2'b01);
 
 endmodule
 
