@@ -178,20 +178,37 @@ module gfl_replay_checker (
   else $error("holdoff bit of a retired number survived its clear");
 
   // Every set holdoff bit belongs to a number in [O, N). The ack's clear lands
-  // in the cycle after O moves, so O is taken from the previous cycle.
-  logic [1023:0] hold_bound;
-  logic [  11:0] bound_span;
+  // in the cycle after O moves, so a bit it clears in this cycle is allowed.
+  // Bits left behind by a clear are caught in the next cycle.
+  function automatic logic [1023:0] window_slots(input logic [11:0] from, input logic [11:0] to);
+    logic [11:0] span;
+    span = to - from;
+    for (int k = 0; k < 1024; k++) begin
+      window_slots[k] = span >= 12'd1024 || 12'(10'(k - int'(from[9:0]))) < span;
+    end
+  endfunction
+
+  logic [1023:0] hold_stray;
+  int            stray_slot;
 
   always_comb begin
-    bound_span = sp_next_seq - oldest_q;
-    for (int k = 0; k < 1024; k++) begin
-      hold_bound[k] = bound_span >= 12'd1024 || 12'(10'(k - int'(oldest_q[9:0]))) < bound_span;
+    hold_stray = (hold_now_q | hold_last_q) & ~hold_clear & ~window_slots(rb_oldest, sp_next_seq);
+    stray_slot = -1;
+    for (int k = 1023; k >= 0; k--) begin
+      if (hold_stray[k]) stray_slot = k;
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n || lc_flush || flush_q)
-      ((hold_now_q | hold_last_q) & ~hold_bound) == '0)
-  else $error("holdoff bit set for a number outside [O, N), O %0d N %0d", oldest_q, sp_next_seq);
+  assert property (@(posedge clk) disable iff (!rst_n || lc_flush) hold_stray == '0)
+  else
+    $error(
+        "holdoff bit of slot %0d (now %0d last %0d) outside [O, N), O %0d N %0d",
+        stray_slot,
+        hold_now_q[stray_slot[9:0]],
+        hold_last_q[stray_slot[9:0]],
+        rb_oldest,
+        sp_next_seq
+    );
 
   // STORED DATA
   // A shadow of what was written at each slot in this session gives the data

@@ -93,7 +93,7 @@ gfl_top at eight lanes is about 1.9 M cells and was not run as one design.
 | --- | --- | --- | --- | --- | --- |
 | gfl_rx_extract | 497,117 | 84,361 | 69,708 | 853.9 | none |
 | gfl_spray | 241,762 | 35,336 | 33,404 | 621.6 | none |
-| gfl_replay | 109,698 | 8,908 | 57,250 | 937.2 | 16 fakeram7_256x256 |
+| gfl_replay | 92,954 | 8,919 | 55,307 | 1007.1 | 16 fakeram7_256x256 |
 | gfl_rs_dec | 81,533 | 3,997 | 11,892 | 1489.8 | 3 fakeregfile_128x64 |
 | gfl_reseq | 77,442 | 6,868 | 53,682 | 1209.8 | 16 fakeram7_256x256 |
 | gfl_fec_enc | 31,130 | 2,897 | 4,390 | 1700.4 | none |
