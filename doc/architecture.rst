@@ -419,8 +419,8 @@ clears the bits from the old O up to the new one in both vectors. That clear
 wins over a read setting the same bit in t+1. Such a read can only be for S+1024
 of a retired S, written in the same cycle as the ack, and losing its bit costs
 at most one more replay. A retired number therefore keeps its bit for one cycle
-at most, which the checker allows by bounding the bits with O of the previous
-cycle.
+at most, and the checker allows a bit outside [O, N) only in the cycle its
+clear is applied.
 
 When the ack timer fires, a request to read O is raised in the next cycle and
 goes ahead of the candidate. It waits like a candidate for its bank and for

@@ -182,9 +182,11 @@ module gfl_replay_checker (
   // Bits left behind by a clear are caught in the next cycle.
   function automatic logic [1023:0] window_slots(input logic [11:0] from, input logic [11:0] to);
     logic [11:0] span;
+    logic [ 9:0] offset;
     span = to - from;
     for (int k = 0; k < 1024; k++) begin
-      window_slots[k] = span >= 12'd1024 || 12'(10'(k - int'(from[9:0]))) < span;
+      offset = 10'(k) - from[9:0];
+      window_slots[k] = span >= 12'd1024 || {2'b00, offset} < span;
     end
   endfunction
 
