@@ -97,7 +97,7 @@ gfl_top at eight lanes is about 1.6 M cells and was not run as one design.
 | --- | --- | --- | --- | --- | --- |
 | gfl_rx_extract | 211,062 | 35,563 | 30,657 | 920.4 | none |
 | gfl_spray | 244,250 | 35,367 | 33,629 | 977.0 | none |
-| gfl_replay | 109,698 | 8,908 | 57,250 | 937.2 | 16 fakeram7_256x256 |
+| gfl_replay | 92,954 | 8,919 | 55,307 | 1007.1 | 16 fakeram7_256x256 |
 | gfl_rs_dec | 81,533 | 3,997 | 11,892 | 1489.8 | 3 fakeregfile_128x64 |
 | gfl_reseq | 77,442 | 6,868 | 53,682 | 1209.8 | 16 fakeram7_256x256 |
 | gfl_fec_enc | 31,130 | 2,897 | 4,390 | 1700.4 | none |
