@@ -85,6 +85,8 @@ module gfl_spray_ctrl #(
   reg  [    GFL_SEQ_W-1:0] nak_base_q;
   reg  [GFL_NAK_MAP_W-1:0] nak_map_q;
   reg  [           NL-1:0] nak_lane_q;  // lane chosen for the pending NAK
+  reg                      nak_second_q;  // the copy waiting is the first of two
+  reg  [           NL-1:0] nak_used_q;  // lane that took the first copy
   reg  [           NL-1:0] nak_from_q;
   reg                      nak_ready_q;
 
@@ -103,15 +105,22 @@ module gfl_spray_ctrl #(
   // The NAK keeps its lane while it waits, and dispatch leaves that lane
   // alone, so a stream of replays can't take every free entry first. A lane
   // with room is preferred when the choice is made.
+  //
+  // Every NAK is written twice, one copy at a time, so CNT_NAK_TX still sees
+  // one event per cycle. The second copy avoids the first copy's lane unless
+  // no other lane can take it.
   wire [NL-1:0] nak_eligible = lane_nak_ok & lane_running;
-  wire [NL-1:0] nak_roomy = nak_eligible & room;
-  wire [NL-1:0] nak_choices = (|nak_roomy) ? nak_roomy : nak_eligible;
+  wire [NL-1:0] nak_avoid = nak_written ? write_nak : nak_used_q;
+  wire [NL-1:0] nak_other = nak_eligible & ~nak_avoid;
+  wire [NL-1:0] nak_pool = (|nak_other) ? nak_other : nak_eligible;
+  wire [NL-1:0] nak_roomy = nak_pool & room;
+  wire [NL-1:0] nak_choices = (|nak_roomy) ? nak_roomy : nak_pool;
   wire [NL-1:0] nak_upper = nak_choices & nak_from_q;
   wire [NL-1:0] nak_pick = (|nak_upper) ? (nak_upper & (~nak_upper + 1'b1)) :
       (nak_choices & (~nak_choices + 1'b1));
   wire nak_keep = nak_pending_q && (|(nak_lane_q & nak_eligible));
 
-  wire nak_pending_step = nak_accept || (nak_pending_q && !nak_written);
+  wire nak_pending_step = nak_accept || (nak_pending_q && (!nak_written || nak_second_q));
   wire [NL-1:0] nak_lane_step = (!nak_keep || nak_written) ? nak_pick : nak_lane_q;
   wire nak_pending_next = !lc_flush && nak_pending_step;
   wire [NL-1:0] nak_lane_next = lc_flush ? {NL{1'b0}} : nak_lane_step;
@@ -120,6 +129,8 @@ module gfl_spray_ctrl #(
     if (!rst_n) begin
       nak_pending_q <= 1'b0;
       nak_lane_q    <= {NL{1'b0}};
+      nak_second_q  <= 1'b0;
+      nak_used_q    <= {NL{1'b0}};
       nak_from_q    <= {NL{1'b1}};
       nak_ready_q   <= 1'b0;
     end else begin
@@ -132,6 +143,16 @@ module gfl_spray_ctrl #(
         nak_from_q <= {NL{1'b1}};
       end else if (nak_written) begin
         nak_from_q <= ~(write_nak | (write_nak - 1'b1));
+      end
+      if (lc_flush) begin
+        nak_second_q <= 1'b0;
+        nak_used_q   <= {NL{1'b0}};
+      end else if (nak_accept) begin
+        nak_second_q <= 1'b1;
+        nak_used_q   <= {NL{1'b0}};
+      end else if (nak_written) begin
+        nak_second_q <= 1'b0;
+        nak_used_q   <= nak_second_q ? write_nak : {NL{1'b0}};
       end
     end
   end

@@ -121,27 +121,36 @@ module gfl_spray_dispatch #(
   reg  [NL-1:0] replay_ok_q;
   reg  [NL-1:0] nak_ok_q;
   reg  [NL-1:0] nrz_q;
+  reg  [NL-1:0] relock_wait_q;  // stopped lanes not yet seen unlocked by the far RX
 
   wire [NL-1:0] running = cfg_lane_tx_en & ~cfg_lane_rst;
-  wire [NL-1:0] far_locked = running & ex_far_locked[NL-1:0];
-  wire [NL-1:0] far_healthy = far_locked & ex_far_healthy[NL-1:0];
+  wire [NL-1:0] far_locked = running & ex_far_locked[NL-1:0] & ~relock_wait_q;
   wire [NL-1:0] data_lanes = far_locked & cfg_lane_data_en;
   wire [NL-1:0] data_healthy = data_lanes & ex_far_healthy[NL-1:0];
   wire [NL-1:0] replay_ok = (|data_healthy) ? data_healthy : data_lanes;
+  wire [NL-1:0] nak_ok = (|data_lanes) ? replay_ok : far_locked;
+
+  // A far RX that has not yet seen a lane stop still reports it locked, so
+  // the lane is held back from DATA and NAK until its far lock bit has been
+  // low once.
+  wire [NL-1:0] stopping = running_q & ~running;
+  wire [NL-1:0] relock_wait_next = (relock_wait_q | stopping) & ex_far_locked[NL-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      running_q   <= {NL{1'b0}};
-      new_ok_q    <= {NL{1'b0}};
-      replay_ok_q <= {NL{1'b0}};
-      nak_ok_q    <= {NL{1'b0}};
-      nrz_q       <= {NL{1'b0}};
+      running_q     <= {NL{1'b0}};
+      relock_wait_q <= {NL{1'b0}};
+      new_ok_q      <= {NL{1'b0}};
+      replay_ok_q   <= {NL{1'b0}};
+      nak_ok_q      <= {NL{1'b0}};
+      nrz_q         <= {NL{1'b0}};
     end else begin
-      running_q   <= running;
-      new_ok_q    <= data_lanes;
-      replay_ok_q <= replay_ok;
-      nak_ok_q    <= (|far_healthy) ? far_healthy : far_locked;
-      nrz_q       <= cfg_lane_rate;
+      running_q     <= running;
+      relock_wait_q <= relock_wait_next;
+      new_ok_q      <= data_lanes;
+      replay_ok_q   <= replay_ok;
+      nak_ok_q      <= nak_ok;
+      nrz_q         <= cfg_lane_rate;
     end
   end
 
