@@ -210,7 +210,9 @@ NAK requests (gfl_rx_extract to gfl_spray)
 
 ex_nak_req_valid, sp_nak_req_ready, ex_nak_req_base and ex_nak_req_map form
 a valid and ready handshake. The base and bitmap are stable while the request
-waits. gfl_spray forms the NAK flit and queues it on one eligible lane.
+waits. gfl_spray forms the NAK flit and queues it twice, one copy per cycle,
+on two different eligible lanes when two exist, so CNT_NAK_TX counts both
+copies. The next request is taken once the second copy is queued.
 
 Replay buffer ports (gfl_spray and gfl_replay)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -243,7 +245,19 @@ after the register or mask changes, which is what lets the replay ready be
 worked out a cycle ahead. The queue of a lane that stops is emptied in the
 next cycle, and a flit written in the cycle it stops is discarded with the
 rest. A NAK waiting for a lane takes a new lane from the eligible ones in
-every cycle in which its own lane is not eligible.
+every cycle in which its own lane is not eligible. The second copy of a NAK
+avoids the first copy's lane unless no other lane is eligible when its lane is
+chosen.
+
+NAKs go to the replay lanes, and to any running far-locked lane only when no
+lane with LANE_DATA_EN 1 is far-locked, so a lane being removed stops taking
+NAKs with its DATA.
+
+A lane that stops is marked as waiting for relock. The mark clears in the
+first cycle in which ex_far_locked shows the lane unlocked, and while it is set
+the lane counts as not far-locked for DATA and NAK. The far RX can still report
+a quickly restarted lane locked from before the stop, and flits placed on it
+then would be lost. INIT and STATUS are not held back.
 
 Link control signals
 ~~~~~~~~~~~~~~~~~~~~

@@ -200,20 +200,32 @@ module gfl_spray_checker #(
   logic [NL-1:0] locked_p;
   logic [NL-1:0] healthy_p;
   logic [NL-1:0] data_en_p;
+  logic [NL-1:0] unseen_q;  // stopped lanes whose far lock bit has not been low since
+  logic [NL-1:0] unseen_p;
+
+  wire  [NL-1:0] running_now = cfg_lane_tx_en & ~cfg_lane_rst;
 
   always_ff @(posedge clk) begin
-    running_p <= cfg_lane_tx_en & ~cfg_lane_rst;
+    running_p <= running_now;
     locked_p  <= ex_far_locked[NL-1:0];
     healthy_p <= ex_far_healthy[NL-1:0];
     data_en_p <= cfg_lane_data_en;
+    unseen_p  <= unseen_q;
   end
 
-  wire [NL-1:0] far_locked_p = running_p & locked_p;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unseen_q <= '0;
+    end else begin
+      unseen_q <= (unseen_q | (running_p & ~running_now)) & ex_far_locked[NL-1:0];
+    end
+  end
+
+  wire [NL-1:0] far_locked_p = running_p & locked_p & ~unseen_p;
   wire [NL-1:0] new_rule = far_locked_p & data_en_p;
   wire [NL-1:0] replay_healthy = new_rule & healthy_p;
   wire [NL-1:0] replay_rule = (|replay_healthy) ? replay_healthy : new_rule;
-  wire [NL-1:0] nak_healthy = far_locked_p & healthy_p;
-  wire [NL-1:0] nak_rule = (|nak_healthy) ? nak_healthy : far_locked_p;
+  wire [NL-1:0] nak_rule = (|new_rule) ? replay_rule : far_locked_p;
   wire [NL-1:0] first_lane = data_write & ~data_select;
   wire [NL-1:0] second_lane = data_write & data_select;
   wire [NL-1:0] new_lanes = (first_replay ? '0 : first_lane) | (second_replay ? '0 : second_lane);
@@ -242,6 +254,65 @@ module gfl_spray_checker #(
 
   assert property (@(posedge clk) disable iff (!rst_n) ##1 (write_nak & ~nak_rule) == '0)
   else $error("NAK on lanes %b, outside the NAK lanes %b", write_nak, nak_rule);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ##1 (|new_rule) |-> (write_nak & ~data_en_p) == '0)
+  else $error("NAK on lanes %b, off the far-locked data lanes %b", write_nak, new_rule);
+
+  // A restarted lane waits for its far lock bit to go low and high again
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ##1 ((data_write | write_nak) & unseen_p) == '0)
+  else $error("DATA or NAK on lanes %b before a far unlock", data_write | write_nak);
+
+  // NAK COPIES
+  // Every accepted NAK request is written exactly twice. The copies share a
+  // lane only if, in some cycle between them, no other lane could take it.
+  logic          nak_open_q;
+  logic [   1:0] nak_copies_q;
+  logic [NL-1:0] nak_first_q;
+  logic          nak_other_q;  // another NAK lane existed in every cycle since the first copy
+  wire           nak_accept = ex_nak_req_valid && sp_nak_req_ready;
+  wire           nak_other_now = (nak_rule & ~nak_first_q) != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nak_open_q   <= 1'b0;
+      nak_copies_q <= 2'd0;
+      nak_first_q  <= '0;
+      nak_other_q  <= 1'b0;
+    end else if (lc_flush) begin
+      nak_open_q   <= 1'b0;
+      nak_copies_q <= 2'd0;
+      nak_first_q  <= '0;
+      nak_other_q  <= 1'b0;
+    end else if (nak_accept) begin
+      nak_open_q   <= 1'b1;
+      nak_copies_q <= 2'd0;
+      nak_first_q  <= '0;
+      nak_other_q  <= 1'b0;
+    end else if (write_nak != '0) begin
+      nak_copies_q <= nak_copies_q + 2'd1;
+      if (nak_copies_q == 2'd0) begin
+        nak_first_q <= write_nak;
+        nak_other_q <= (nak_rule & ~write_nak) != '0;
+      end
+    end else if (nak_copies_q == 2'd1) begin
+      nak_other_q <= nak_other_q && nak_other_now;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || lc_flush)
+      write_nak != '0 |-> nak_open_q && nak_copies_q < 2'd2)
+  else $error("NAK written on lanes %b without a pending copy", write_nak);
+
+  assert property (@(posedge clk) disable iff (!rst_n || lc_flush)
+      nak_accept && nak_open_q |-> nak_copies_q == 2'd2)
+  else $error("NAK request taken after %0d copies of the last one", nak_copies_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n || lc_flush)
+      ##1 nak_copies_q == 2'd1 && write_nak != '0 && nak_other_q |->
+      (write_nak & nak_first_q) == '0)
+  else $error("both NAK copies on lane %b while lanes %b could take one", write_nak, nak_rule);
 
   // A replay never waits while a lane that may carry it has room, and ready
   // is never given without such a lane.
