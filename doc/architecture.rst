@@ -91,7 +91,8 @@ Unit interfaces
 Every signal below is synchronous to clk. A signal named after its producer
 (sp\_ from the sprayer, rb\_ from the replay buffer, enc\_, al\_, dec\_, ex\_,
 rs\_, lc\_ and cfg\_) is driven from a register of that unit unless the row
-says otherwise. Per-lane buses are packed with lane 0 in the low bits. Two-port
+says otherwise. Every output port of gfl_top is driven from a register as
+well, because layout gives each port its own external delay. Per-lane buses are packed with lane 0 in the low bits. Two-port
 buses (the replay write, replay read, resequencer write and peer ack ports)
 pack port 0 in the low bits, and port 1 is valid only with port 0. On the
 replay write and replay read ports, port 0 holds the older flit. On the
@@ -101,9 +102,24 @@ need not be the older.
 Flush
 ~~~~~
 
-lc_flush is high for two cycles at every re-initialization, and for a link
-soft reset from the cycle after LINK_CTRL bit 0 rises until two cycles after
-it falls. While it is high, gfl_spray, gfl_replay, gfl_rx_extract and gfl_reseq
+Link control acts on every cause of a re-initialization one cycle after the
+cause arises. In the cycle between, lc_reinit_next is high and the link
+state, the epochs and the INIT and STATUS requests stay as they are. At the next edge the
+side goes DOWN and lc_flush rises. lc_flush is high for two cycles at every
+re-initialization, and for a link soft reset from the cycle after LINK_CTRL bit
+0 rises until two cycles after it falls.
+
+gfl_regs raises cfg_link_rst_set in the access cycle of a write that sets
+LINK_CTRL bit 0, which is the cycle before the bit rises. Link control takes
+it as the cause of the link soft reset. The sprayer and the resequencer use
+cfg_link_rst_set and lc_reinit_next to drop s_axis_tready, the replay and NAK
+ready signals and the replay buffer write, and to load no RX client beat, at
+the edge where the bit or the flush rises. Their outputs therefore leave from
+registers and still never accept a transfer in a link soft reset or a flush.
+Ready signals worked out this way stay low in the first cycle after a flush,
+because the register can't see the flush end coming.
+
+While lc_flush is high, gfl_spray, gfl_replay, gfl_rx_extract and gfl_reseq
 return their link state to the values after rst_n: N = O = E = 0, the
 delivered ack, G, every P and the highest peer ack at 4095, every bitmap,
 timer, queue and pipeline stage empty. A unit accepts nothing from its
@@ -150,8 +166,10 @@ releases every flit as soon as its own beats are out unless dec_uncorr is set,
 and it does not use dec_clean. dec_lane_field (the corrected 20-bit lane field) is valid
 from beat 32. The decoder runs two Chien passes, one that counts roots and one
 that corrects in output order, so an uncorrectable codeword leaves exactly as
-received. A lane soft reset drops everything in flight. The extractor never
-stalls the decoder.
+received. A lane soft reset drops everything in flight. dec_valid leaves
+straight from its flop, so it can still be high in the first cycle of a lane
+soft reset. The extractor, the aligner and the lane counters in gfl_regs give
+cfg_lane_rst priority over it. The extractor never stalls the decoder.
 
 The aligner takes every verdict (dec_valid & dec_last) with dec_uncorr and the
 lane field's codeword count for the uncorrectable-run and count loss rules,
@@ -192,23 +210,54 @@ NAK requests (gfl_rx_extract to gfl_spray)
 
 ex_nak_req_valid, sp_nak_req_ready, ex_nak_req_base and ex_nak_req_map form
 a valid and ready handshake. The base and bitmap are stable while the request
-waits. gfl_spray forms the NAK flit and queues it on one eligible lane.
+waits. gfl_spray forms the NAK flit and queues it twice, one copy per cycle,
+on two different eligible lanes when two exist, so CNT_NAK_TX counts both
+copies. The next request is taken once the second copy is queued.
 
 Replay buffer ports (gfl_spray and gfl_replay)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 sp_rb_wr_valid[i] writes sp_rb_wr_flit at sp_rb_wr_seq. Two writes in one cycle
 hold consecutive numbers, so they fall in different banks. gfl_replay takes
-every write. sp_next_seq is one past the last number written to the replay
-buffer, so it trails the ingress N by two cycles, and rb_oldest is O, the
-oldest unacknowledged number. gfl_spray accepts a client beat only when its
+every write. sp_rb_wr_seq and sp_rb_wr_flit are read out of the new-flit
+buffer through a registered pointer, with no other logic after the flops.
+sp_next_seq is G + 1, one past the newest first transmission written into a
+lane queue, so a replay never resends a flit that has not left yet.
+rb_oldest is O, the oldest unacknowledged number. gfl_spray accepts a client beat only when its
 own N and rb_oldest give N - O + 2 <= W.
 
 rb_rp_valid[i], sp_rb_rp_ready[i], rb_rp_seq and rb_rp_flit offer replays in
 order, port 0 first. Port 1 is valid only with port 0, and gfl_spray never
-takes port 1 without port 0. A replay offer, once made, stays until taken or
+takes port 1 without port 0. gfl_spray works out sp_rb_rp_ready a cycle ahead
+from the lanes that will have room for a replay after the edge, so
+sp_rb_rp_ready[0] is high exactly when one such lane is free and
+sp_rb_rp_ready[1] when two are. A replay offer, once made, stays until taken or
 until a flush. The flit is returned exactly as written, and the slot stage sets
 the replay flag.
+
+Lane eligibility (gfl_spray)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+gfl_spray registers which lanes run and which may take new DATA, replays and
+NAKs, from LANE_TX_EN, LANE_RST, LANE_DATA_EN, LANE_RATE, ex_far_locked and
+ex_far_healthy. A change therefore applies to flits placed from the cycle
+after the register or mask changes, which is what lets the replay ready be
+worked out a cycle ahead. The queue of a lane that stops is emptied in the
+next cycle, and a flit written in the cycle it stops is discarded with the
+rest. A NAK waiting for a lane takes a new lane from the eligible ones in
+every cycle in which its own lane is not eligible. The second copy of a NAK
+avoids the first copy's lane unless no other lane is eligible when its lane is
+chosen.
+
+NAKs go to the replay lanes, and to any running far-locked lane only when no
+lane with LANE_DATA_EN 1 is far-locked, so a lane being removed stops taking
+NAKs with its DATA.
+
+A lane that stops is marked as waiting for relock. The mark clears in the
+first cycle in which ex_far_locked shows the lane unlocked, and while it is set
+the lane counts as not far-locked for DATA and NAK. The far RX can still report
+a quickly restarted lane locked from before the stop, and flits placed on it
+then would be lost. INIT and STATUS are not held back.
 
 Link control signals
 ~~~~~~~~~~~~~~~~~~~~
@@ -353,7 +402,8 @@ Replay pipeline
 gfl_replay keeps the flit store, the acks, the holdoff vectors, the ack
 timeout and the read and output stages. gfl_replay_nak holds the NAK record
 queue, the load mask and the scan, and hands one candidate number per cycle to
-the issue stage. A NAK taken in cycle 0 is offered as a replay in cycle 5:
+the issue stage. A NAK taken in cycle 0 is offered as a replay in cycle 5,
+and every number read is offered twice:
 
 .. list-table::
    :header-rows: 1
@@ -382,7 +432,7 @@ the issue stage. A NAK taken in cycle 0 is offered as a replay in cycle 5:
      - the RAM returns the flit, which lands in the output queue
    * - 5
      - offer
-     - rb_rp_valid, held until gfl_spray takes it
+     - both copies on rb_rp_valid, each held until gfl_spray takes it
 
 The queue has 4 records because a record scans at one number per cycle and
 NAK flits arrive at most one per cycle, usually with few numbers each, so 4
@@ -409,16 +459,38 @@ does not wait for the new O. The holdoff bit is read from the vectors as they
 stand in that cycle. A candidate that fails is dropped without a read and the
 scan moves on in the same cycle. A candidate that passes is read unless its
 bank is written by gfl_spray in this cycle or the output queue has no room, and
-then the candidate waits and the scan stalls behind it. Every read sets the
-number's bit in hold_now.
+then the candidate waits and the scan stalls behind it.
+
+Every read sets the number's bit in hold_now. Because the read has just been
+checked against O after this cycle's acks, a bit is set only for a number in
+[O, N). An ack taken in cycle t moves O at the end of t, and in cycle t+1 it
+clears the bits from the old O up to the new one in both vectors. That clear
+wins over a read setting the same bit in t+1. Such a read can only be for S+1024
+of a retired S, written in the same cycle as the ack, and losing its bit costs
+at most one more replay. A retired number therefore keeps its bit for one cycle
+at most, and the checker allows a bit outside [O, N) only in the cycle its
+clear is applied.
 
 When the ack timer fires, a request to read O is raised in the next cycle and
 goes ahead of the candidate. It waits like a candidate for its bank and for
 room, ignores holdoff, and is dropped if an ack moves O first.
 
-The output queue holds 4 flits, counting reads in flight, which is enough to
-stream one replay per cycle without looking at sp_rb_rp_ready. Port 1 offers
-the second entry so gfl_spray can drain two per cycle.
+Every read is placed twice, and the far RX drops the later copy as a
+duplicate, so that a second NAK round needs both copies of a replay to be lost.
+The output queue holds one entry per read, and every entry is offered twice.
+Port 0 offers the head. Port 1 offers the head again, so gfl_spray places the
+two copies on two different lanes in one cycle when two replay lanes have room.
+When gfl_spray takes port 0 alone, copy_q records that the head's first copy
+has left, and from the next cycle port 0 offers the second copy and port 1 the
+next entry. An entry leaves once both copies are taken.
+
+The queue holds 4 entries, counting reads in flight. A read issued in cycle t
+holds its entry in t+1 and t+2 when both copies are taken at once, so 4 entries
+are enough to stream one number (two flits) per cycle without looking at
+sp_rb_rp_ready. When only one replay lane has room, the queue drains at one
+flit per cycle and the reads stop once it is full. An ack that retires a number
+whose copies are already queued does not withdraw them, and the far RX drops
+them as duplicates.
 
 Requests that meet in the replay pipeline are settled as follows.
 
@@ -436,6 +508,10 @@ Requests that meet in the replay pipeline are settled as follows.
      - write first, the read waits
    * - Candidate whose number another record read meanwhile
      - dropped at issue by its holdoff bit
+   * - Ack clear and a read setting the same holdoff bit
+     - the clear wins and the bit ends clear
+   * - gfl_spray taking port 0 alone
+     - the second copy moves to port 0, the next entry to port 1
    * - NAK with 4 records queued, the head loading in the same cycle
      - dropped and counted
    * - lc_flush
@@ -524,8 +600,8 @@ RAMs and buffers
      - FIFO
      - flops
    * - replay output stage
-     - 4 flits
-     - FIFO
+     - 4 flits, each offered twice
+     - FIFO, 2 reads
      - flops
    * - NAK record queue
      - 4 records of base[11:5] and a 512-bit map, 2076 bits
@@ -549,9 +625,72 @@ RAMs and buffers
      - flops
 
 The bitmaps (resequencer occupancy, lost set, NAK timers and holdoff vectors)
-are flops as well. The RX lane queues hold 16 kbit over eight lanes and stay in
+are flops as well.
+
+The sprayer's new-flit buffer (8 flits, 8 kbit) and its lane queues (2 flits
+per lane, 16 kbit over eight lanes) stay in flops for these reasons.
+
+* The new-flit buffer takes two writes and four reads per cycle (the two
+  oldest flits for dispatch and the two newest for the replay buffer write),
+  and dispatch reads a flit in the cycle after it is written. The wrappers
+  have one port, or one read and one write.
+* A RAM read adds a cycle between the buffer or queue and its reader. A lane
+  queue takes a flit written in the cycle of the slot request at once, and
+  sp_slot_flit must follow enc_slot_req by exactly two cycles.
+* The smallest 256-bit ASAP7 macro, fakeram7_64x256, is 64 entries deep and
+  1,556 um2, and the wrapper builds only 256-deep stores. Eight flits would
+  take four such macros (6,224 um2) against about 4,800 um2 of flops, and one
+  lane queue would use 2 of 64 rows in each of four macros.
+
+The RX lane queues hold 16 kbit over eight lanes and stay in
 flops because each is only two entries deep and is read by the merge in every
 cycle. A RAM of two 1024-bit words per lane would cost more than the flops and
 add a read cycle to the latency path. The lane assembly registers hold 8.7 kbit
 over eight lanes and are flops as well, because all six words of a flit are
 read in the cycle of its last beat.
+
+Goodput and the window
+----------------------
+
+The second release must deliver at least 98% of the error-free goodput with
+eight PAM4 lanes, a complete loop of 1 us (360 cycles) and one uncorrectable
+codeword in 200 per lane. The budget below counts what errors take away from
+the error-free figure. STATUS flits and markers are left out, because the
+error-free run carries them as well.
+
+We use these figures:
+
+* C = 1.085 flits per cycle, the summed capacity of eight PAM4 lanes.
+* p = 1/200, the chance that a codeword, and with it each flit it carries, is
+  lost. Each lane sends 0.922 / 34 = 0.027 codewords per cycle, so the eight
+  lanes lose one codeword about every 920 cycles (1.09 x 10^-3 per cycle).
+* W = 1022 flits, the most that can be outstanding, which lasts
+  W / C = 942 cycles at full rate.
+
+The terms per direction are:
+
+* Replays. Every lost flit is replayed twice, so the replays take 2p of the
+  slots, and the client gets 1 / (1 + 2p) = 99.0% of C.
+* NAK flits. The five numbers of a lost codeword normally become lost
+  together, when the lane's next codeword moves its mark past them, so one NAK
+  flit covers them. Every NAK is placed twice on the other direction's lanes,
+  2 x 1.09 x 10^-3 = 2.2 x 10^-3 flits per cycle, 0.2% of C. With both
+  directions loaded, each direction carries the NAKs of the other.
+* Recovery of one loss. A lost flit is acked about two loops plus its
+  detection after its first send, 765 to 820 cycles. The window lasts 942
+  cycles from that send, so a single loss never stalls the window and costs
+  nothing beyond its replays.
+* Second NAK round. A loss needs a second round only if both copies of its
+  NAK, or both copies of one of its up to five replays, are lost. That is
+  about 6 p^2 = 1.5 x 10^-4 per lost codeword with independent lanes, and we
+  budget one in 4,000 to allow for copies that share a codeword pair. The far
+  RX NAKs the number again one to two NAK periods later, so at the reset
+  NAK_PERIOD of 1024 the loss is recovered after 1,790 to 2,870 cycles and the
+  window stalls for 850 to 1,930 cycles, about 1,400 on average. The cost is
+  1.09 x 10^-3 / 4000 x 1400 = 0.04% of the cycles.
+* Ack timeout. O waits for ACK_TIMEOUT only when every NAK for it has been
+  lost, which is far rarer than a second round, so it is left out.
+
+The expected goodput is then 0.990 x (1 - 0.002) x (1 - 0.0004), about 98.8% of
+the error-free figure, a margin of 0.8 points. Without the second copies a
+second round followed about 3% of losses and cost about 4.5% by itself.
