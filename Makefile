@@ -66,7 +66,8 @@ coverage: test-runs
 	  if [ -z "$$files" ]; then echo "coverage: no coverage files in $(COV_DIR)"; exit 1; fi; \
 	  verilator_coverage --write $(COV_DIR)/merged/coverage.dat $$files >/dev/null
 	@$(PYTHON) scripts/coverage_report.py --merged $(COV_DIR)/merged/coverage.dat --runs $(COV_DIR) \
-	  --exclusions dv/coverage/exclusions.txt --known dv/known_failures.txt --target $(COV_TARGET) $(TESTS)
+	  --exclusions dv/coverage/exclusions.txt --known dv/known_failures.txt --target $(COV_TARGET) \
+	  --missed $(COV_DIR)/merged/missed.txt $(TESTS)
 
 # ELABORATION CHECK
 elab:

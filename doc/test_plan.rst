@@ -773,7 +773,7 @@ matches nothing fails the report too. The report also fails below target,
 when a test of the suite left no data file (unless dv/known_failures.txt
 lists it), when a line of the data does not parse, and when a bin or cover
 property was not hit. It prints every figure and every point it missed, and
-it can list the missed lines and branches (--missed).
+it lists the missed lines and branches in missed.txt beside the merged data.
 
 Three bins of the cover points above are excluded, because no test of this
 testbench can reach them: a window error (rx_drop_kind) and an ack past N-1
