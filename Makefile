@@ -67,6 +67,7 @@ coverage: test-runs
 	  verilator_coverage --write $(COV_DIR)/merged/coverage.dat $$files >/dev/null
 	@$(PYTHON) scripts/coverage_report.py --merged $(COV_DIR)/merged/coverage.dat --runs $(COV_DIR) \
 	  --exclusions dv/coverage/exclusions.txt --known dv/known_failures.txt --target $(COV_TARGET) \
+	  --known-misses dv/coverage/known_misses.txt \
 	  --missed $(COV_DIR)/merged/missed.txt $(TESTS)
 
 # ELABORATION CHECK

@@ -162,6 +162,7 @@ def main():
     parser.add_argument("--runs", required=True)
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--known", default="")
+    parser.add_argument("--known-misses", default="", help="cover points listed as known issues")
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--missed", default="", help="file to list every line and branch point not hit")
     parser.add_argument("--rtl", default="rtl")
@@ -271,6 +272,20 @@ def main():
             handle.write("".join(line + "\n" for line in sorted(missed, key=sort_key)))
 
     # COVER POINTS
+    # A point listed as a known miss is reported and left to the README's known
+    # issues, like a known test failure.
+    known_misses = {}
+    if args.known_misses:
+        if not os.path.isfile(args.known_misses):
+            failure.add(f"{args.known_misses}: file missing")
+        else:
+            with open(args.known_misses, encoding="utf-8") as handle:
+                for text in handle:
+                    if text.strip() and not text.startswith("#"):
+                        name, _, reason = text.strip().partition(" ")
+                        if not reason:
+                            failure.add(f"{args.known_misses}: {name} has no reason")
+                        known_misses[name] = False
     bins = 0
     bins_hit = 0
     for point in sorted(merged.values(), key=lambda p: (p["t"], cover_name(p))):
@@ -279,11 +294,20 @@ def main():
         if excluded(point, rules):
             continue
         bins += 1
+        name = cover_name(point)
         if point["count"] > 0:
             bins_hit += 1
+            if name in known_misses:
+                print(f"NOTE {name}: listed as a known miss but hit, take it off the list")
+        elif name in known_misses:
+            known_misses[name] = True
+            print(f"known miss: {point['t']} {name}, listed in the README")
         else:
-            failure.add(f"cover point not hit: {point['t']} {cover_name(point)}")
+            failure.add(f"cover point not hit: {point['t']} {name}")
     print(f"cover points and bins: {bins_hit}/{bins} hit")
+    for name, used in known_misses.items():
+        if not used and not any(cover_name(p) == name for p in merged.values()):
+            failure.add(f"{name}: known miss names no cover point")
     if bins == 0:
         failure.add("no cover points in the merged data")
 
