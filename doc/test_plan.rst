@@ -191,6 +191,93 @@ Top-level tests
      - reset values, access types, pslverr, unused bits, W1C with a
        simultaneous event, counter clear with a simultaneous increment,
        irq, pready low through reset
+   * - top_sel_one_codeword
+     - 2
+     - the codeword carrying flit 700 made uncorrectable under full load
+     - exactly the DATA flits of that codeword replayed, once each, and no
+       other number, CNT_REPLAY_FLITS equal to their count, no ack timeout
+   * - top_sel_multi_loss
+     - 2
+     - B's RX client stalled so that E stays put while A fills its window,
+       three losses close together and three more 560 numbers above them
+     - every lost number replayed once and no other, the upper losses
+       NAKed during the stall (region 1), one NAK flit naming two or more
+       losses
+   * - top_sel_nak_lost
+     - 2
+     - one lost codeword, and the codeword carrying the first NAK for it
+       made uncorrectable
+     - the number NAKed again one to two NAK periods later, each lost
+       number replayed once, CNT_ACK_TIMEOUT zero
+   * - top_sel_seq_wrap
+     - 2
+     - losses of flits 4094 and 4097 under full load
+     - each lost number replayed once on both sides of the wrap and no
+       other, no ack timeout
+   * - top_sel_oldest_other_lane
+     - 2
+     - HEALTH_UNCORR 0, one spoiled codeword makes B report lane 3
+       unhealthy, then bursts of four flits with the first DATA codeword of
+       lane 3 spoiled, so its flit becomes O on that lane alone
+     - the lost flits replayed once, never on lane 3, no ack timeout, lane
+       3 still carrying new DATA
+   * - top_lane_remove_inflight
+     - 2
+     - LANE_TX_EN of A's lane 4 cleared under full load without draining
+     - every flit delivered once, each flit that never left in a complete
+       codeword replayed on another lane, FAR_LANES bit 4 clears,
+       LANE_TX_DATA of lane 4 stops, B's LANE_CNT_LOCK_LOSS of lane 4 one,
+       CNT_CRC_ERR zero, no ack timeout
+   * - top_lane_add
+     - 2
+     - link up on seven lanes, then A's lane 7 added by the specified
+       register sequence under full load
+     - goodput within 2% of the summed lane capacity before and after,
+       LANE_TX_DATA of lane 7 zero while FAR_LANES bit 7 is clear and
+       counting after, no NAK
+   * - top_lane_remove_sequence
+     - 2
+     - A's lane 2 removed by the specified sequence (LANE_DATA_EN cleared,
+       200 cycles, LANE_TX_EN cleared) under full load
+     - zero NAKs, replays, lost numbers and CRC errors at both ends, B's
+       LANE_CNT_LOCK_LOSS of lane 2 one, LANE_TX_DATA of lane 2 stopped
+   * - top_replay_unhealthy_lane
+     - 2
+     - three spoiled codewords make B report lane 5 unhealthy, then two
+       losses on each other lane while A's FAR_LANES is polled
+     - no replay leaves on lane 5 after a poll showed it unhealthy with
+       another data lane healthy, at least six replays in that time
+   * - top_nak_queue_full
+     - 2
+     - NAK_PERIOD 16 and HOLDOFF_PERIOD 4, B's client stalled, sixteen lost
+       codewords in both NAK regions
+     - CNT_NAK_DROP at least one and at most the NAK flits that arrived,
+       every flit delivered once, CNT_DUP as the model predicts
+   * - top_every_nak_lost
+     - 2
+     - one lost codeword under light load and every codeword carrying a NAK
+       made uncorrectable, ACK_TIMEOUT 3000
+     - CNT_ACK_TIMEOUT and CNT_REPLAY_FLITS equal to the lost numbers, each
+       replayed once, replays one ack timeout apart, CNT_NAK_RX zero
+   * - top_ack_err_bringup
+     - 2
+     - rst_n of A under full load while B's O lies 2300 to 2800 numbers
+       into the sequence space, so that ack 4095 lies past B's N-1
+     - CNT_ACK_ERR and CNT_SEQ_ERR zero at both ends through the bring-up
+       that follows, IRQ bit 3 clear
+   * - top_lane_cut_crc
+     - 2
+     - A's lanes 2, 5 and 6 cut one after another under full load
+     - CNT_CRC_ERR zero at both ends, each of B's lanes unlocked with one
+       lock loss, every flit delivered once
+   * - top_apb_during_reset
+     - 2
+     - APB reads and writes whose setup falls during rst_n, in the cycle it
+       rises and in the next, then a write, read-back and ID read in the
+       first cycle after reset
+     - pready low and prdata and pslverr 0 through reset, each early
+       transfer complete in the first cycle after reset, the first-cycle
+       transfers without a wait state, the link then up
 
 The release column gives the release whose feature or target the test
 proves. Every test in the table is in the suite (dv/tb/tests.mk) and runs on

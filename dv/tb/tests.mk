@@ -37,7 +37,21 @@ TOP_TESTS := \
 	top_init_guard_round_trip \
 	top_reinit_during_init \
 	top_dup_small_window \
-	top_mark_wrap_idle_lane
+	top_mark_wrap_idle_lane \
+	top_sel_one_codeword \
+	top_sel_multi_loss \
+	top_sel_nak_lost \
+	top_sel_seq_wrap \
+	top_sel_oldest_other_lane \
+	top_lane_remove_inflight \
+	top_lane_add \
+	top_lane_remove_sequence \
+	top_replay_unhealthy_lane \
+	top_nak_queue_full \
+	top_every_nak_lost \
+	top_ack_err_bringup \
+	top_lane_cut_crc \
+	top_apb_during_reset
 
 TESTS += $(TOP_TESTS)
 
