@@ -194,44 +194,45 @@ Top-level tests
    * - top_sel_one_codeword
      - 2
      - the codeword carrying flit 700 made uncorrectable under full load
-     - exactly the DATA flits of that codeword replayed, once each, and no
-       other number, CNT_REPLAY_FLITS equal to their count, no ack timeout
+     - exactly the DATA flits of that codeword replayed, each in one round
+       of two copies on two lanes, and no other number, CNT_REPLAY_FLITS
+       equal to the copies, no ack timeout
    * - top_sel_multi_loss
      - 2
      - B's RX client stalled so that E stays put while A fills its window,
        three losses close together and three more 560 numbers above them
-     - every lost number replayed once and no other, the upper losses
-       NAKed during the stall (region 1), one NAK flit naming two or more
-       losses
+     - every lost number replayed in one round and no other, the upper
+       losses NAKed during the stall (region 1), one NAK flit naming two or
+       more losses
    * - top_sel_nak_lost
      - 2
-     - one lost codeword, and the codeword carrying the first NAK for it
-       made uncorrectable
+     - one lost codeword, and the codewords carrying both copies of the
+       first NAK for it made uncorrectable
      - the number NAKed again one to two NAK periods later, each lost
-       number replayed once, CNT_ACK_TIMEOUT zero
+       number replayed in one round, CNT_ACK_TIMEOUT zero
    * - top_sel_seq_wrap
      - 2
      - losses of flits 4094 and 4097 under full load
-     - each lost number replayed once on both sides of the wrap and no
-       other, no ack timeout
+     - each lost number replayed in one round on both sides of the wrap and
+       no other, no ack timeout
    * - top_sel_oldest_other_lane
      - 2
      - HEALTH_UNCORR 0, one spoiled codeword makes B report lane 3
        unhealthy, then bursts of four flits with the first DATA codeword of
        lane 3 spoiled, so its flit becomes O on that lane alone
-     - the lost flits replayed once, never on lane 3, no ack timeout, lane
-       3 still carrying new DATA
+     - the lost flits replayed in one round, never on lane 3, no ack
+       timeout, lane 3 still carrying new DATA
    * - top_lane_remove_inflight
      - 2
      - LANE_TX_EN of A's lane 4 cleared under full load without draining
-     - every flit delivered once, each flit that never left in a complete
-       codeword replayed on another lane, FAR_LANES bit 4 clears,
+     - every flit delivered once, the flits that never left in a complete
+       codeword replayed on other lanes, FAR_LANES bit 4 clears,
        LANE_TX_DATA of lane 4 stops, B's LANE_CNT_LOCK_LOSS of lane 4 one,
        CNT_CRC_ERR zero, no ack timeout
    * - top_lane_add
      - 2
-     - link up on seven lanes, then A's lane 7 added by the specified
-       register sequence under full load
+     - MARKER_IVL 1, link up on seven lanes, then A's lane 7 added by the
+       specified register sequence under full load
      - goodput within 2% of the summed lane capacity before and after,
        LANE_TX_DATA of lane 7 zero while FAR_LANES bit 7 is clear and
        counting after, no NAK
@@ -243,7 +244,7 @@ Top-level tests
        LANE_CNT_LOCK_LOSS of lane 2 one, LANE_TX_DATA of lane 2 stopped
    * - top_replay_unhealthy_lane
      - 2
-     - three spoiled codewords make B report lane 5 unhealthy, then two
+     - five spoiled codewords make B report lane 5 unhealthy, then two
        losses on each other lane while A's FAR_LANES is polled
      - no replay leaves on lane 5 after a poll showed it unhealthy with
        another data lane healthy, at least six replays in that time
@@ -257,8 +258,9 @@ Top-level tests
      - 2
      - one lost codeword under light load and every codeword carrying a NAK
        made uncorrectable, ACK_TIMEOUT 3000
-     - CNT_ACK_TIMEOUT and CNT_REPLAY_FLITS equal to the lost numbers, each
-       replayed once, replays one ack timeout apart, CNT_NAK_RX zero
+     - CNT_ACK_TIMEOUT equal to the lost numbers, each replayed in one
+       round of two copies, different numbers an ack timeout apart,
+       CNT_NAK_RX zero
    * - top_ack_err_bringup
      - 2
      - rst_n of A under full load while B's O lies 2300 to 2800 numbers
