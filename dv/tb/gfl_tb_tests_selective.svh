@@ -198,7 +198,9 @@ class gfl_selective_tests extends gfl_top_tests;
     start_traffic(2500, 600);
     finish_traffic(1'b1, 100000);
     expect_spoiled(hook, 1, "codeword of flit 300");
-    if (hook.naks_spoiled != 2) env.error($sformatf("%0d codewords carrying a NAK spoiled, expected 2", hook.naks_spoiled));
+    if (hook.naks_spoiled != 2) begin
+      env.error($sformatf("%0d codewords carrying a NAK spoiled, expected 2", hook.naks_spoiled));
+    end
     expect_replay_round(hook, hook.spoiled, 1'b1);
     env.compare(0, "CNT_ACK_TIMEOUT", env.link_count[0][6], 0, 0);
     env.compare(1, "CNT_NAK_TX", env.link_count[1][4], 4, 1000);
@@ -280,8 +282,10 @@ class gfl_selective_tests extends gfl_top_tests;
     expect_spoiled(hook, 1, $sformatf("first DATA codeword of lane %0d", lane));
     expect_replay_round(hook, hook.spoiled, 1'b1);
     foreach (hook.replays[i]) begin
-      if (hook.replays[i].lane == lane) env.error($sformatf("flit %0d replayed on lane %0d, which the far end reports unhealthy",
-                                                          hook.replays[i].index, lane));
+      if (hook.replays[i].lane == lane) begin
+        env.error($sformatf("flit %0d replayed on lane %0d, which the far end reports unhealthy",
+                            hook.replays[i].index, lane));
+      end
     end
     env.compare(0, "CNT_ACK_TIMEOUT", env.link_count[0][6], 0, 0);
     if (env.model[0].data_per_lane[lane] == 0) env.error($sformatf("lane %0d carried no new DATA", lane));
@@ -342,7 +346,9 @@ class gfl_selective_tests extends gfl_top_tests;
       end
       cut++;
       if (hook.replay_count.exists(index)) replayed++;
-      else if (++unreplayed > 5) env.error($sformatf("flit %0d went down with lane %0d and was not replayed", index, lane));
+      else if (++unreplayed > 5) begin
+        env.error($sformatf("flit %0d went down with lane %0d and was not replayed", index, lane));
+      end
     end
     foreach (hook.replays[i]) begin
       if (hook.replays[i].lane == lane && hook.replays[i].cycle > cut_cycle + 40) begin
@@ -460,8 +466,10 @@ class gfl_selective_tests extends gfl_top_tests;
     env.read(0, lane_tx_data_addr(lane), tx_data[1]);
 
     expect_no_naks();
-    if (tx_data[1] != tx_data[0]) env.error($sformatf("LANE_TX_DATA of lane %0d went from %0d to %0d after LANE_DATA_EN cleared",
-                                                      lane, tx_data[0], tx_data[1]));
+    if (tx_data[1] != tx_data[0]) begin
+      env.error($sformatf("LANE_TX_DATA of lane %0d went from %0d to %0d after LANE_DATA_EN cleared", lane,
+                          tx_data[0], tx_data[1]));
+    end
     for (int id = 0; id < 2; id++) begin
       env.compare(id, "CNT_REPLAY_FLITS", env.link_count[id][2], 0, 0);
       env.compare(id, "CNT_NAK_TX", env.link_count[id][4], 0, 0);
@@ -576,7 +584,9 @@ class gfl_selective_tests extends gfl_top_tests;
     finish_traffic(1'b0, 150000);
     expect_spoiled(hook, 16, "sixteen chosen flits");
     foreach (hook.spoiled[i]) begin
-      if (!hook.replay_count.exists(hook.spoiled[i])) env.error($sformatf("lost flit %0d never replayed", hook.spoiled[i]));
+      if (!hook.replay_count.exists(hook.spoiled[i])) begin
+        env.error($sformatf("lost flit %0d never replayed", hook.spoiled[i]));
+      end
     end
     good_naks = env.model[1].nak_good_rx;
     $display("INFO A took %0d NAK flits and dropped %0d of %0d that arrived intact", env.link_count[0][5],
