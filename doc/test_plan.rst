@@ -278,8 +278,27 @@ Top-level tests
        rises and in the next, then a write, read-back and ID read in the
        first cycle after reset
      - pready low and prdata and pslverr 0 through reset, each early
-       transfer complete in the first cycle after reset, the first-cycle
-       transfers without a wait state, the link then up
+       transfer complete after the register file leaves reset, the
+       first-cycle transfers without a wait state, the link then up
+   * - top_replay_lost_holdoff
+     - 2
+     - NAK_PERIOD 1024 and HOLDOFF_PERIOD 256, six losses 1190 cycles apart
+       with both copies of each first replay round spoiled (Design review,
+       row 26)
+     - each of the six replayed in a second round on the repeated NAK,
+       CNT_ACK_TIMEOUT zero
+   * - top_lane_remove_nak
+     - 2
+     - A's lane 3 removed by the specified sequence while B's DATA is lost
+       on every lane, so A sends NAKs throughout (row 27)
+     - no NAK on lane 3 once LANE_DATA_EN is cleared, B's CNT_NAK_RX equal
+       to A's CNT_NAK_TX, no ack timeout at B
+   * - top_lane_readd_fast
+     - 2
+     - A's lane 2 stopped by LANE_TX_EN and started again 200 cycles later,
+       then by a LANE_RST pulse of 20 cycles, under full load (row 29)
+     - no DATA or replay on lane 2 before FAR_LANES has shown it unlocked
+       and locked again, the lane carrying DATA afterwards, no ack timeout
 
 The release column gives the release whose feature or target the test
 proves. Every test in the table is in the suite (dv/tb/tests.mk) and runs on

@@ -22,6 +22,9 @@ class gfl_selective_tests extends gfl_top_tests;
       "top_ack_err_bringup": test_ack_err_bringup();
       "top_lane_cut_crc": test_lane_cut_crc();
       "top_apb_during_reset": test_apb_during_reset();
+      "top_replay_lost_holdoff": test_replay_lost_holdoff();
+      "top_lane_remove_nak": test_lane_remove_nak();
+      "top_lane_readd_fast": test_lane_readd_fast();
       default: found = 1'b0;
     endcase
   endtask
@@ -800,6 +803,186 @@ class gfl_selective_tests extends gfl_top_tests;
     start_traffic(500, 500);
     finish_traffic(1'b1, 60000);
     expect_no_naks();
+  endtask
+
+  // REVIEW CASES
+  // Both copies of the first replay round of six numbers are lost. Their
+  // first NAKs fall at different points of the far NAK period, and the
+  // repeated NAK must find the holdoff expired every time.
+  task test_replay_lost_holdoff();
+    gfl_hook_select hook = new(0);
+    longint chosen[$];
+    env.watchdog_limit = 200000;
+    env.nak_period = 1024;
+    env.holdoff_period = 256;
+    env.ack_timeout = 8192;
+    env.hook = hook;
+    full_load();
+    env.bring_up();
+    env.clear_counters();
+    start_traffic(12000, 1000);
+    env.clocks(1500);
+    for (int k = 0; k < 6; k++) begin
+      longint number = env.model[0].highest_accepted + 40;
+      chosen.push_back(number);
+      hook.targets.push_back(number);
+      hook.replay_quota[number] = 2;
+      env.clocks(1190);
+    end
+    finish_traffic(1'b1, 100000);
+    expect_spoiled(hook, 6, "six chosen flits");
+    foreach (chosen[i]) begin
+      int count = hook.replay_count.exists(chosen[i]) ? hook.replay_count[chosen[i]] : 0;
+      if (count != 4) env.error($sformatf("flit %0d replayed %0d times, expected two rounds of two copies", chosen[i],
+                                          count));
+      if (hook.replay_quota[chosen[i]] != 0) env.error($sformatf("the first replay round of flit %0d was not spoiled",
+                                                                 chosen[i]));
+    end
+    env.compare(0, "CNT_ACK_TIMEOUT", env.link_count[0][6], 0, 0);
+  endtask
+
+  // B's DATA is lost on every lane while A removes its lane 3, so A sends
+  // NAKs throughout. None may go on lane 3 once LANE_DATA_EN is cleared, and
+  // none may be lost in the codeword the removal cuts.
+  task test_lane_remove_nak();
+    gfl_hook_select hook = new(1);
+    int lane = 3;
+    bit [7:0] mask = 8'hff & ~(8'd1 << lane);
+    longint data_off;
+    longint tx_off;
+    longint seen;
+    int during = 0;
+    env.watchdog_limit = 200000;
+    env.hook = hook;
+    full_load();
+    env.bring_up();
+    env.clear_counters();
+    start_traffic(9000, 9000);
+    env.clocks(2000);
+    fork
+      for (int k = 0; k < 16; k++) begin
+        hook.data_quota[k%8] = 1;
+        env.clocks(150);
+      end
+    join_none
+    env.clocks(600);
+
+    // REMOVE SEQUENCE
+    env.write(0, GFL_REG_LANE_DATA_EN, mask, GFL_APB_ACT_DATA_EN, mask);
+    data_off = env.cycle;
+    env.clocks(200);
+    env.write(0, GFL_REG_LANE_TX_EN, mask);
+    tx_off = env.cycle;
+    wait_far_bit(0, GFL_FAR_LOCKED_LSB + lane, 1'b0, 4000, $sformatf("lane %0d far unlocked", lane), seen);
+    env.clocks(2000);
+    finish_traffic(1'b0, 150000);
+
+    // A NAK formed just before the clear may still leave in the next codeword
+    foreach (hook.naks[i]) begin
+      if (hook.naks[i].cycle > data_off && hook.naks[i].cycle <= tx_off) during++;
+      if (hook.naks[i].lane == lane && hook.naks[i].cycle > data_off + 100) begin
+        env.error($sformatf("NAK on lane %0d at %0d, LANE_DATA_EN cleared at %0d", lane, hook.naks[i].cycle, data_off));
+      end
+    end
+    $display("INFO %0d NAK flits of A, %0d of them while lane %0d was being removed", hook.naks.size(), during, lane);
+    if (during == 0) env.error("A sent no NAK while the lane was being removed, the case is not reached");
+    env.compare(1, "CNT_NAK_RX", env.link_count[1][5], env.link_count[0][4], env.link_count[0][4]);
+    env.compare(1, "CNT_ACK_TIMEOUT", env.link_count[1][6], 0, 0);
+    env.compare(0, "CNT_CRC_ERR", env.link_count[0][7], 0, 0);
+    env.compare(1, $sformatf("LANE%0d_LOCK_LOSS", lane), env.lane_count[1][lane][2], 1, 1);
+  endtask
+
+  // Stops A's TX lane by LANE_TX_EN or LANE_RST, starts it again after gap
+  // cycles, and polls FAR_LANES until it has shown the lane unlocked and
+  // then locked.
+  task restart_lane(int lane, bit use_reset, int gap, output longint stop_cycle, output longint set_seen);
+    bit [31:0] far_lanes;
+    bit cleared = 1'b0;
+    longint deadline;
+    bit [11:0] addr = use_reset ? GFL_REG_LANE_RST : GFL_REG_LANE_TX_EN;
+    bit [7:0] stopped = use_reset ? 8'd1 << lane : 8'hff & ~(8'd1 << lane);
+    bit [7:0] running = use_reset ? 8'h00 : 8'hff;
+    set_seen = -1;
+    env.write(0, addr, stopped);
+    stop_cycle = env.cycle;
+    while (env.cycle < stop_cycle + gap) begin
+      env.read(0, GFL_REG_FAR_LANES, far_lanes);
+      if (!far_lanes[GFL_FAR_LOCKED_LSB+lane]) cleared = 1'b1;
+    end
+    env.write(0, addr, running);
+    deadline = env.cycle + 20000;
+    while (env.cycle < deadline) begin
+      env.read(0, GFL_REG_FAR_LANES, far_lanes);
+      if (!far_lanes[GFL_FAR_LOCKED_LSB+lane]) cleared = 1'b1;
+      else if (cleared) begin
+        set_seen = env.cycle;
+        break;
+      end
+    end
+    $display("INFO lane %0d stopped by %s at %0d, restarted after %0d cycles, FAR_LANES set again at %0d", lane,
+             use_reset ? "LANE_RST" : "LANE_TX_EN", stop_cycle, gap, set_seen);
+    if (set_seen < 0) env.error($sformatf("FAR_LANES did not show lane %0d unlocked and locked again", lane));
+  endtask
+
+  // DATA on the lane in a codeword completed before FAR_LANES showed it
+  // locked again was placed too early
+  function void expect_no_data_before(gfl_hook_select hook, int lane, longint from_cycle, longint until_cycle);
+    int early = 0;
+    foreach (hook.first_cycle[index]) begin
+      if (hook.first_lane[index] == lane && hook.first_cycle[index] > from_cycle &&
+          hook.first_cycle[index] < until_cycle - 10) begin
+        if (early < 3) begin
+          env.error($sformatf("flit %0d left on lane %0d at %0d, before FAR_LANES showed it locked at %0d", index,
+                              lane, hook.first_cycle[index], until_cycle));
+        end
+        early++;
+      end
+    end
+    foreach (hook.replays[i]) begin
+      if (hook.replays[i].lane == lane && hook.replays[i].cycle > from_cycle &&
+          hook.replays[i].cycle < until_cycle - 10) begin
+        if (early < 3) begin
+          env.error($sformatf("replay of %0d left on lane %0d at %0d, before FAR_LANES showed it locked at %0d",
+                              hook.replays[i].index, lane, hook.replays[i].cycle, until_cycle));
+        end
+        early++;
+      end
+    end
+    if (early > 0) $display("INFO %0d DATA flits on lane %0d before it was locked again", early, lane);
+  endfunction
+
+  task test_lane_readd_fast();
+    gfl_hook_select hook = new(0);
+    int lane = 2;
+    longint stop_cycle;
+    longint set_seen;
+    longint last_set = -1;
+    bit carried = 1'b0;
+    env.watchdog_limit = 250000;
+    env.hook = hook;
+    full_load();
+    env.bring_up();
+    env.clear_counters();
+    start_traffic(14000, 2000);
+    env.clocks(2500);
+
+    // The cut codewords never complete in the lane tracker, so the NAK
+    // contents are not checked against the model from here on.
+    unanchor();
+    restart_lane(lane, 1'b0, 200, stop_cycle, set_seen);
+    if (set_seen >= 0) expect_no_data_before(hook, lane, stop_cycle, set_seen);
+    env.clocks(1500);
+    restart_lane(lane, 1'b1, 20, stop_cycle, set_seen);
+    if (set_seen >= 0) expect_no_data_before(hook, lane, stop_cycle, set_seen);
+    last_set = set_seen;
+    finish_traffic(1'b0, 150000);
+    foreach (hook.first_cycle[index]) begin
+      if (hook.first_lane[index] == lane && hook.first_cycle[index] > last_set) carried = 1'b1;
+    end
+    if (!carried) env.error($sformatf("lane %0d carried no new DATA after it was locked again", lane));
+    env.compare(0, "CNT_ACK_TIMEOUT", env.link_count[0][6], 0, 0);
+    env.compare(0, "CNT_REINIT", env.link_count[0][12], 0, 0);
+    env.compare(1, "CNT_REINIT", env.link_count[1][12], 0, 0);
   endtask
 
 endclass

@@ -51,7 +51,10 @@ TOP_TESTS := \
 	top_every_nak_lost \
 	top_ack_err_bringup \
 	top_lane_cut_crc \
-	top_apb_during_reset
+	top_apb_during_reset \
+	top_replay_lost_holdoff \
+	top_lane_remove_nak \
+	top_lane_readd_fast
 
 TESTS += $(TOP_TESTS)
 
