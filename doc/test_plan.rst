@@ -289,8 +289,9 @@ Top-level tests
        CNT_ACK_TIMEOUT zero
    * - top_lane_remove_nak
      - 2
-     - A's lane 3 removed by the specified sequence while B's DATA is lost
-       on every lane, so A sends NAKs throughout (row 27)
+     - A's lane 3 removed by the specified sequence, with 400 cycles between
+       the two writes, while B's DATA is lost every 50 cycles on every lane,
+       so A sends NAKs throughout (row 27)
      - no NAK on lane 3 once LANE_DATA_EN is cleared, B's CNT_NAK_RX equal
        to A's CNT_NAK_TX, no ack timeout at B
    * - top_lane_readd_fast

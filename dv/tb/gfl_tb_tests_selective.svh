@@ -859,18 +859,20 @@ class gfl_selective_tests extends gfl_top_tests;
     env.clear_counters();
     start_traffic(9000, 9000);
     env.clocks(2000);
+
+    // a loss every 50 cycles from 200 cycles before the removal to its end
     fork
       for (int k = 0; k < 16; k++) begin
         hook.data_quota[k%8] = 1;
-        env.clocks(150);
+        env.clocks(50);
       end
     join_none
-    env.clocks(600);
+    env.clocks(200);
 
     // REMOVE SEQUENCE
     env.write(0, GFL_REG_LANE_DATA_EN, mask, GFL_APB_ACT_DATA_EN, mask);
     data_off = env.cycle;
-    env.clocks(200);
+    env.clocks(400);
     env.write(0, GFL_REG_LANE_TX_EN, mask);
     tx_off = env.cycle;
     wait_far_bit(0, GFL_FAR_LOCKED_LSB + lane, 1'b0, 4000, $sformatf("lane %0d far unlocked", lane), seen);
@@ -902,6 +904,9 @@ class gfl_selective_tests extends gfl_top_tests;
     bit [11:0] addr = use_reset ? GFL_REG_LANE_RST : GFL_REG_LANE_TX_EN;
     bit [7:0] stopped = use_reset ? 8'd1 << lane : 8'hff & ~(8'd1 << lane);
     bit [7:0] running = use_reset ? 8'h00 : 8'hff;
+    string how;
+    if (use_reset) how = "LANE_RST";
+    else how = "LANE_TX_EN";
     set_seen = -1;
     env.write(0, addr, stopped);
     stop_cycle = env.cycle;
@@ -920,7 +925,7 @@ class gfl_selective_tests extends gfl_top_tests;
       end
     end
     $display("INFO lane %0d stopped by %s at %0d, restarted after %0d cycles, FAR_LANES set again at %0d", lane,
-             use_reset ? "LANE_RST" : "LANE_TX_EN", stop_cycle, gap, set_seen);
+             how, stop_cycle, gap, set_seen);
     if (set_seen < 0) env.error($sformatf("FAR_LANES did not show lane %0d unlocked and locked again", lane));
   endtask
 
