@@ -250,7 +250,7 @@ Top-level tests
        another data lane healthy, at least six replays in that time
    * - top_nak_queue_full
      - 2
-     - NAK_PERIOD 16 and HOLDOFF_PERIOD 4, B's client stalled, sixteen lost
+     - NAK_PERIOD 4 and HOLDOFF_PERIOD 1, B's client stalled, sixteen lost
        codewords in both NAK regions
      - CNT_NAK_DROP at least one and at most the NAK flits that arrived,
        every flit delivered once, CNT_DUP as the model predicts
@@ -285,8 +285,8 @@ Top-level tests
      - NAK_PERIOD 1024 and HOLDOFF_PERIOD 256, six losses 1190 cycles apart
        with both copies of each first replay round spoiled (Design review,
        row 26)
-     - each of the six replayed in a second round on the repeated NAK,
-       CNT_ACK_TIMEOUT zero
+     - each of the six replayed again on the repeated NAK, two rounds of
+       two copies in all, CNT_ACK_TIMEOUT zero
    * - top_lane_remove_nak
      - 2
      - A's lane 3 removed by the specified sequence, with 400 cycles between

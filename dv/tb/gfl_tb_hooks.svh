@@ -98,7 +98,11 @@ class gfl_hook_select extends gfl_tb_hook;
   int data_quota[8];  // next codewords with a first transmission, by lane
   int any_quota[8];  // next codewords of any content, by lane
   int replay_quota[longint];  // next replays of a number
+  bit first_round[longint];  // every replay of a number in its first round
+  longint round_end[longint];  // end of that round, 100 cycles from its first copy
   int nak_quota;  // next codewords carrying a NAK
+  int nak_window;  // after a spoil by quota, every NAK codeword for this many cycles
+  longint nak_spoil_until;
   bit every_nak;  // every codeword carrying a NAK
 
   // LOG
@@ -115,6 +119,7 @@ class gfl_hook_select extends gfl_tb_hook;
 
   function new(int dir);
     this.dir = dir;
+    nak_spoil_until = -1;
     foreach (first_data_cycle[l]) first_data_cycle[l] = -1;
   endfunction
 
@@ -144,9 +149,12 @@ class gfl_hook_select extends gfl_tb_hook;
         carries = 1'b1;
       end
     end
-    spoil = carries && (every_nak || nak_quota > 0);
+    spoil = carries && (every_nak || nak_quota > 0 || lane.env.cycle <= nak_spoil_until);
     if (spoil) begin
-      if (nak_quota > 0) nak_quota--;
+      if (nak_quota > 0) begin
+        nak_quota--;
+        if (nak_window > 0) nak_spoil_until = lane.env.cycle + nak_window;
+      end
       naks_spoiled++;
       for (int i = first; i < naks.size(); i++) naks[i].spoiled = 1'b1;
     end
@@ -170,6 +178,9 @@ class gfl_hook_select extends gfl_tb_hook;
         end else if (replay_quota.exists(index) && replay_quota[index] > 0) begin
           replay_quota[index]--;
           spoil = 1'b1;
+        end else if (first_round.exists(index)) begin
+          if (!round_end.exists(index)) round_end[index] = now + 100;
+          if (now <= round_end[index]) spoil = 1'b1;
         end
       end
     end

@@ -193,8 +193,9 @@ class gfl_selective_tests extends gfl_top_tests;
     env.nak_period = 1024;
     env.ack_timeout = 8192;
     hook.targets.push_back(300);
-    // both copies of the first NAK
-    hook.nak_quota = 2;
+    // both copies of the first NAK, which leave within a few cycles
+    hook.nak_quota = 1;
+    hook.nak_window = 100;
     env.hook = hook;
     env.bring_up();
     env.clear_counters();
@@ -202,7 +203,7 @@ class gfl_selective_tests extends gfl_top_tests;
     finish_traffic(1'b1, 100000);
     expect_spoiled(hook, 1, "codeword of flit 300");
     if (hook.naks_spoiled != 2) begin
-      env.error($sformatf("%0d codewords carrying a NAK spoiled, expected 2", hook.naks_spoiled));
+      env.error($sformatf("%0d codewords carried the first NAK, expected its two copies", hook.naks_spoiled));
     end
     expect_replay_round(hook, hook.spoiled, 1'b1);
     env.compare(0, "CNT_ACK_TIMEOUT", env.link_count[0][6], 0, 0);
@@ -566,8 +567,10 @@ class gfl_selective_tests extends gfl_top_tests;
     longint first_loss;
     longint good_naks;
     env.watchdog_limit = 200000;
-    env.nak_period = 16;
-    env.holdoff_period = 4;
+    // Far below the round trip, so every missing number is NAKed again every
+    // few cycles until its replay arrives
+    env.nak_period = 4;
+    env.holdoff_period = 1;
     env.hook = hook;
     full_load();
     env.bring_up();
@@ -822,21 +825,26 @@ class gfl_selective_tests extends gfl_top_tests;
     env.clear_counters();
     start_traffic(12000, 1000);
     env.clocks(1500);
+    // A lost round stalls the window, so each number is kept clear of the
+    // last one.
     for (int k = 0; k < 6; k++) begin
       longint number = env.model[0].highest_accepted + 40;
+      if (chosen.size() > 0 && number < chosen[$] + 100) number = chosen[$] + 100;
       chosen.push_back(number);
       hook.targets.push_back(number);
-      hook.replay_quota[number] = 2;
+      hook.first_round[number] = 1'b1;
       env.clocks(1190);
     end
     finish_traffic(1'b1, 100000);
     expect_spoiled(hook, 6, "six chosen flits");
     foreach (chosen[i]) begin
       int count = hook.replay_count.exists(chosen[i]) ? hook.replay_count[chosen[i]] : 0;
+      int again = 0;
+      foreach (hook.replays[r]) if (hook.replays[r].index == chosen[i] && !hook.replays[r].spoiled) again++;
+      if (!hook.round_end.exists(chosen[i])) env.error($sformatf("flit %0d was never replayed", chosen[i]));
+      else if (again == 0) env.error($sformatf("flit %0d was not replayed again on the repeated NAK", chosen[i]));
       if (count != 4) env.error($sformatf("flit %0d replayed %0d times, expected two rounds of two copies", chosen[i],
                                           count));
-      if (hook.replay_quota[chosen[i]] != 0) env.error($sformatf("the first replay round of flit %0d was not spoiled",
-                                                                 chosen[i]));
     end
     env.compare(0, "CNT_ACK_TIMEOUT", env.link_count[0][6], 0, 0);
   endtask
