@@ -44,7 +44,24 @@ TOP_TESTS := \
 	top_cover_linkdown \
 	top_cover_init_reorder \
 	top_cover_init_skew \
-	top_cover_holdoff_skip
+	top_cover_holdoff_skip \
+	top_sel_one_codeword \
+	top_sel_multi_loss \
+	top_sel_nak_lost \
+	top_sel_seq_wrap \
+	top_sel_oldest_other_lane \
+	top_lane_remove_inflight \
+	top_lane_add \
+	top_lane_remove_sequence \
+	top_replay_unhealthy_lane \
+	top_nak_queue_full \
+	top_every_nak_lost \
+	top_ack_err_bringup \
+	top_lane_cut_crc \
+	top_apb_during_reset \
+	top_replay_lost_holdoff \
+	top_lane_remove_nak \
+	top_lane_readd_fast
 
 TESTS += $(TOP_TESTS)
 
