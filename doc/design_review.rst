@@ -11,8 +11,8 @@ switch that restores the old rule (Protocol models). Every fix is now part of
 the Microarchitecture and Interface specification documents.
 
 A review of the second release's design (selective replay, replay on healthy
-lanes, live lane add and remove) gave rows 25 to 30. Their fixes are proposals
-until the design team settles them. The figures in row 25 take the 1 us
+lanes, live lane add and remove) gave rows 25 to 30, and the Murphi model of
+the selective replay pipeline gave rows 31 to 35. The figures in row 25 take the 1 us
 complete loop as 360 cycles and the 8 PAM4 lanes as 1.085 flits per cycle, so
 the 1022 flits the window admits last 942 cycles and a codeword is lost about
 every 922 cycles.
@@ -268,14 +268,12 @@ models outside CI.
        400, just over the loop, the total is still about 2%. The
        Microarchitecture gives no goodput budget.
      - serious
-     - Proposed. Add a goodput budget with this second-round term to the
-       Microarchitecture. Shorten the second round, for example with NAK timers
-       of finer grain, so that a number is NAKed again one loop and a margin
-       after its NAK, and send each NAK on two lanes. Lower the NAK_PERIOD
-       reset value to match.
-     - top_goodput, with errors on NAK and replay codewords as well and the
-       register values printed
-     - planned
+     - Fixed. Every replay and every NAK is placed twice, on two different
+       lanes when two can take it, so a second NAK round follows about one loss
+       in 4,000. The Microarchitecture gives the goodput budget (Goodput and
+       the window).
+     - top_goodput, top_sel_one_codeword, top_every_nak_lost
+     - see the README's measured results
    * - 26
      - The reset HOLDOFF_PERIOD (512) is not below half the reset NAK_PERIOD
        (1024), which the Replay section requires, and the rule is not enough
@@ -288,12 +286,10 @@ models outside CI.
        NAKs widens the gap by up to 52 cycles. S waits for the NAK at 4096 or
        the ack timeout, about 2000 cycles more.
      - minor
-     - Proposed. State the rule as twice HOLDOFF_PERIOD plus the largest delay
-       from NAK arrival to replay read plus the largest lane skew below
-       NAK_PERIOD, and lower the HOLDOFF_PERIOD reset value (256, for example).
-     - top_replay_lost_holdoff (replay of S dropped, first NAK at the end of a
-       NAK period, S replayed on the second NAK)
-     - planned
+     - Fixed as proposed. The rule is stated in the Interface specification
+       (Replay), and the HOLDOFF_PERIOD reset value is 256.
+     - top_replay_lost_holdoff
+     - in the suite
    * - 27
      - NAK flits may go to any running lane the far RX reports locked and
        healthy, and LANE_DATA_EN is not a condition. During removal step 2 of
@@ -303,13 +299,12 @@ models outside CI.
        after the next NAK, one to two NAK periods later, and the window stalls
        meanwhile.
      - minor
-     - Proposed. Place NAK flits on lanes with LANE_DATA_EN 1 as replays are,
-       falling back to other running far-locked lanes only when no data lane
-       can take them, so that step 1 also stops NAKs.
-     - top_lane_remove_nak (lane removed while the other direction has losses,
-       no NAK on a lane with LANE_DATA_EN 0, CNT_NAK_TX equal to the far
-       CNT_NAK_RX)
-     - planned
+     - Fixed. NAK flits go to the same lanes as replays, and to other far-
+       locked lanes only when no data lane is far-locked. Each NAK is also
+       placed twice.
+     - top_lane_remove_nak, gfl_spray_checker (no NAK on a lane with
+       LANE_DATA_EN 0 while a data lane is far-locked)
+     - in the suite
    * - 28
      - The replay path checks S against O in one cycle and reads it, setting
        its holdoff bit, later. An ack that retires S between the check and the
@@ -322,13 +317,11 @@ models outside CI.
        go-back replay, so the order of check, read and bit set is not stated
        anywhere.
      - minor
-     - Proposed. A read sets the holdoff bit only while its number is still in
-       [O, N) at that edge, and the ack clear wins a same-cycle collision. Add
-       the row to Requests that meet and the selective replay pipeline to the
-       Microarchitecture.
+     - Fixed. The ack's holdoff clear wins over a read's set in the same cycle,
+       and a read sets a bit only for a number in [O, N).
      - gfl_replay_checker (every set holdoff bit maps to a number in [O, N)),
-       top_holdoff_alias with an ack at the read
-     - planned
+       top_holdoff_alias
+     - in the suite
    * - 29
      - Lane 2 is cleared from LANE_TX_EN and set again (add steps 1 and 2) 200
        cycles later, or is given a short LANE_RST pulse. The far RX loses lock
@@ -338,13 +331,10 @@ models outside CI.
        RX can lock to it. They are lost, and the replays among them need a
        second NAK one to two NAK periods later.
      - minor
-     - Proposed. Clear the TX's own copy of far-locked bit l when lane l stops
-       running and take it again only from a STATUS that reports the lane
-       locked after it has been reported unlocked. The add procedure starts
-       only with FAR_LANES bit l clear.
-     - top_lane_readd_fast (lane re-added within 200 cycles and a LANE_RST
-       pulse under traffic, no DATA on lane 2 before the far RX relocks)
-     - planned
+     - Fixed. A lane that has stopped running takes no DATA and no NAK until
+       FAR_LANES has shown it unlocked and then locked.
+     - top_lane_readd_fast, gfl_spray_checker
+     - in the suite
    * - 30
      - STATUS carries no order. Far RX lanes 3 and 4 lose lock 20 cycles apart,
        so STATUS 1 (lane 4 locked) and STATUS 2 (lane 4 unlocked) go out on
@@ -355,9 +345,49 @@ models outside CI.
        up to STATUS_PERIOD (1024 cycles), and DATA and replays go to a lane the
        far RX cannot receive.
      - minor
-     - Proposed. STATUS carries a small count in its payload, and a STATUS
-       older than the last one taken is ignored. Two STATUS flits in one cycle
-       are then ordered by count and not by merge order.
-     - top_status_reorder (two lock changes within the skew, the last copy of
-       the newer STATUS dropped)
+     - Not fixed in the second release. STATUS ordering belongs with lane
+       health, which is the third release, and is listed in the README's known
+       issues.
+     - top_status_reorder
      - planned
+   * - 31
+     - The ack timer counts while N equals O, fires just after flit 0 is
+       numbered, and the replay check against the ingress N reads slot 0 a
+       cycle before flit 0 is written (CHECK_WRITTEN).
+     - serious, data corruption
+     - Fixed by design. The load mask and the issue check use the sprayer's
+       sp_next_seq, one past the newest first transmission already in a lane
+       queue, and the ack timer runs only while that differs from O.
+     - make model (replay pipeline), gfl_replay_checker (a replay's stored
+       number equals its offered number)
+     - model only, no directed top-level test
+   * - 32
+     - A candidate passes its check, waits for room in the output queue, an ack
+       retires it meanwhile, and the read goes ahead on the old check
+       (RECHECK_WAITING).
+     - serious, data corruption
+     - Fixed by design. The check is made in every cycle a read waits.
+     - make model, gfl_replay_checker (every replay read in [O, N))
+     - model only, no directed top-level test
+   * - 33
+     - tready registered from N before the cycle's own beat lets beats of 1, 2
+       and 2 flits in back to back, so N - O passes W (READY_SEES_BEAT).
+     - serious, data corruption
+     - Fixed by design. The tready register is computed from N after the
+       cycle's beat.
+     - make model, gfl_spray_checker
+     - model only, no directed top-level test
+   * - 34
+     - The ack clears a holdoff bit on the edge where O moves and a read's set
+       of the same bit wins, so a retired number keeps its bit (CLEAR_DELAYED).
+     - minor
+     - Fixed as row 28.
+     - make model, gfl_replay_checker
+     - model only, as row 28
+   * - 35
+     - With an ingress margin of 1 (N - O + 1 <= W), a two-flit beat at N - O =
+       W - 1 overruns the window (INGRESS_MARGIN).
+     - serious, data corruption
+     - Fixed by design. The margin is 2, the largest beat.
+     - make model, top_dup_small_window (WINDOW 4)
+     - in the suite
