@@ -465,17 +465,18 @@ class gfl_top_tests;
     env.nak_period = 1024;
     env.ack_timeout = 4096;
     hook.targets.push_back(300);
-    hook.naks_to_spoil = 1;
+    // Every NAK goes out twice, so both copies of the first one are spoiled
+    hook.naks_to_spoil = 2;
     env.hook = hook;
     env.bring_up();
     env.clear_counters();
     start_traffic(2500, 600);
     finish_traffic(1'b1, 100000);
-    if (hook.hit.size() != 1 || hook.naks_spoiled != 1) begin
-      env.error($sformatf("expected flit 300 and one NAK spoiled, got %0d and %0d", hook.hit.size(),
+    if (hook.hit.size() != 1 || hook.naks_spoiled != 2) begin
+      env.error($sformatf("expected flit 300 and two NAK copies spoiled, got %0d and %0d", hook.hit.size(),
                           hook.naks_spoiled));
     end
-    if (env.link_count[1][4] < 2 && env.link_count[0][6] == 0) begin
+    if (env.link_count[1][4] < 4 && env.link_count[0][6] == 0) begin
       env.error("the lost NAK was neither sent again nor covered by an ack timeout");
     end
   endtask

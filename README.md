@@ -3,9 +3,9 @@
 Grudziadz-FLL is a flit-mode fabric link layer for a router linecard. It sprays
 128-byte flits over up to eight SerDes lanes, protects each lane with its own
 RS(544,514) FEC over GF(2^10), puts flits back in order at the receiver by a
-12-bit sequence number, and recovers lost flits by go-back replay from the
-oldest unacknowledged flit. It is written in Verilog-2005 for one 360 MHz core
-clock on ASAP7.
+12-bit sequence number, and recovers lost flits by selective replay on any
+healthy lane. Lanes can be added and removed while traffic runs. It is written
+in Verilog-2005 for one 360 MHz core clock on ASAP7.
 
 ```
  TX client --> gfl_spray --------------> lane queues, slot stages --> gfl_fec_enc x8 --> PMA TX x8
@@ -29,6 +29,13 @@ clock on ASAP7.
   16-wide Chien search and Forney, a fast path for clean codewords.
 - CRC-32 on every flit, lane marks and a loss rule that finds a lost flit without
   timers, NAK flits with a 512-bit bitmap, a 1024-flit replay window.
+- Selective replay: a queue of four NAK records, a pipelined find-first scan of
+  each 512-bit map, per-number holdoff at the TX and NAK timers at the RX, and
+  an ack timeout that replays the oldest flit alone. Every replay and every NAK
+  is sent twice, on two lanes.
+- Replays and NAKs go to data lanes that the far RX reports locked and healthy.
+  Lanes are added and removed under traffic by register writes (LANE_TX_EN,
+  LANE_DATA_EN), with per-lane TX data counters to follow each step.
 - Three-way INIT handshake with 2-bit epochs, link and per-lane soft resets.
 - APB registers, per-lane and link counters, interrupts; C header in `sw/gfl_regs.h`.
 
@@ -116,11 +123,14 @@ been run.
 
 ## Known issues
 
-- Goodput under errors misses the 98% target (67% measured by top_goodput). Go-back replay resends the whole outstanding window after every loss. Selective replay, which the target needs, is a feature of the second release and is not built.
-- Five counterexamples of the protocol models have no directed top-level test yet (top_rst_n_during_init, top_init_guard_round_trip, top_reinit_during_init, top_dup_small_window, top_mark_wrap_idle_lane in doc/design_review.rst). The rules that fix them are in the RTL, and the models check them.
-- The link model is searched to a depth of 20 rules, not exhaustively, and checks no liveness; doc/protocol_model.rst lists what it leaves out.
+- top_cover_init_reorder fails: with INIT_PERIOD 8 and 48 beats of skew on one lane, the RX lane queue of that lane overflows during bring-up (a_no_overflow in the extractor's bound checker). INIT flits cannot pair in the merge, and at that rate every lane delivers one INIT in about every six cycles. INIT_PERIOD 32 passes (top_cover_init_skew).
+- The RX lane queues are two flits deep. They hold when the merge can pair flits and for up to four slot rounds in a row in which every lane holds a flit that cannot pair (DATA of one bank, NAK or INIT), but not for longer runs, such as the INIT flood above or DATA of one bank on seven or eight lanes (doc/architecture.rst, RX lane assembly and queues). The bound checker's a_no_overflow reports such a case.
+- STATUS flits carry no order, so a STATUS overtaken by an older copy on a slower lane can leave FAR_LANES stale until the next STATUS (Design review row 30, no test). This belongs with lane health in the third release.
+- After rst_n of one end with an unchanged epoch, the UP peer takes that end's NULL and STATUS marks (4095) as current until the next INIT re-initializes it, which can count numbers in CNT_LOST and send NAKs for them for up to about one INIT_PERIOD. Found by reasoning, no test.
+- The five counterexamples of the replay pipeline model (Design review rows 31 to 35) are fixed by design and checked by the model and the bound checkers, but rows 31 to 34 have no directed top-level test.
+- The link model is searched to a depth of 20 rules, not exhaustively, and checks no liveness. The replay pipeline model leaves out the output queue, stale acks and the ack timer's count (doc/protocol_model.rst).
 - The protocol model's precaution of sending INIT instead of NULL in empty slots while in INIT is not built; the bounded model found no failure without it.
 - Mutant M13 (aligner) survives its test and is waived as equivalent by reasoning, not by an eqy proof.
-- The 18 mutants of the units tested at the top level (sprayer, replay buffer, extractor, resequencer, registers, link control) have not been run. Each needs its own build of the top-level testbench, about 2.5 GB per compiler job, and a first attempt to run them side by side ran out of memory. They are not in CI, so those units' mutant shares are unmet. Mutants M20, M23 and M28 left the table because their lines were rewritten.
-- Coverage targets are not set up yet. The replay buffer and its output queue have no formal proof yet, and the decoder's proof is bounded (depth 28 at 5-beat codewords).
-- The RX lane queues are two flits deep. They hold when the merge can pair flits and for up to four slot rounds in a row in which every lane holds a flit that cannot pair (DATA of one bank, NAK or INIT), but not for longer runs of DATA of one bank on seven or eight lanes, which a long replay of numbers lost on one lane can come close to (doc/architecture.rst, RX lane assembly and queues). The bound checker's a_no_overflow reports such a case, and no test drives one.
+- The mutants of the units tested at the top level (sprayer, replay buffer, extractor, resequencer, registers, link control, 23 rows) have not been run. Each needs its own build of the top-level testbench, about 2.5 GB per compiler job and several minutes, so they are not in CI and those units' mutant shares are unmet. Mutants M06, M07, M20, M23 and M28 left the table because their lines were rewritten.
+- The replay buffer has no formal proof yet, and the decoder's proof is bounded (depth 28 at 5-beat codewords).
+- gfl_top at eight lanes has not been synthesized as one design, and layout has run only on the small units listed under Layout.
