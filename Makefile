@@ -18,6 +18,7 @@ LINT_BUILDS := rtl/gfl_top.f
 -include $(sort $(wildcard dv/*/tests.mk))
 -include model/model.mk
 -include syn/synth.mk
+-include syn/pnr.mk
 
 .PHONY: all lint test elab model mutants clean $(TESTS)
 

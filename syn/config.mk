@@ -52,3 +52,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # FLOORPLAN
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
+
+# TIMING REPAIR
+# Hold is repaired with a 20 ps margin, because the repair works on estimated
+# parasitics and the final check on parasitics extracted from the routes.
+# Inputs have a minimum delay of 0 against a propagated clock, so most input
+# paths to a flop get hold buffers.
+export HOLD_SLACK_MARGIN ?= 20

@@ -8,8 +8,8 @@ create_clock -name $clk_name -period $clk_period $clk_port
 # PORT DELAYS
 # Every port is budgeted 20% of the period (556 ps) outside the block for the
 # maximum delay. Unit ports meet registers of a neighbouring unit, so the same
-# budget applies when a unit is synthesized on its own. The minimum delay of 0
-# assumes nothing of the outside for hold.
+# budget applies when a unit is synthesized or laid out on its own. The
+# minimum delay of 0 assumes nothing of the outside for hold.
 set io_max [expr {$clk_period * 0.2}]
 set io_min 0
 set data_inputs [all_inputs -no_clocks]
@@ -22,6 +22,7 @@ set_load 3.9 [all_outputs]
 
 # RESET
 # At gfl_top, rst_n is asynchronous and enters only through gfl_reset_sync. A
-# unit synthesized on its own sees rst_sync_n on this port, and that net is
-# timed in the gfl_top run.
+# unit synthesized or laid out on its own sees rst_sync_n on this port, a flop
+# output of gfl_reset_sync, and that net is timed only when gfl_top is one
+# design.
 set_false_path -from [get_ports rst_n]

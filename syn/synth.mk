@@ -57,7 +57,8 @@ $(addprefix synth-,$(SYN_ALL_UNITS)): synth-%: synth-check
 # GATE-LEVEL CHECK
 # The gfl_regs netlist runs the register testbench in Icarus from unknown
 # values, with the ASAP7 cell models and our macro models. Results are kept
-# apart from build/results, which make test clears.
+# apart from build/results, which make test clears. The routed units are
+# added by gls-layout in syn/pnr.mk.
 GLS_UNIT := gfl_regs
 GLS_BUILD = $(SYN_BUILD)/gls
 GLS_NETLIST = $(SYN_BUILD)/orfs/results/asap7/gfl/$(GLS_UNIT)/1_2_yosys.v
@@ -84,13 +85,13 @@ gls-rams:
 	@BUILD=$(GLS_BUILD) scripts/run_one.sh gls_rams_rtl vvp -n $(GLS_BUILD)/rams_rtl.vvp +seed=1
 	@BUILD=$(GLS_BUILD) scripts/run_one.sh gls_rams_macro vvp -n $(GLS_BUILD)/rams_macro.vvp +seed=1
 
-gls: gls-rtl gls-rams synth-$(GLS_UNIT)
+gls: gls-rtl gls-rams synth-$(GLS_UNIT) gls-layout
 	@mkdir -p $(GLS_BUILD)
 	@rm -f $(GLS_BUILD)/results/gls_netlist
 	@$(GLS_IVERILOG) -o $(GLS_BUILD)/netlist.vvp $(GLS_TB) $(GLS_NETLIST) \
 	  $(GLS_CELLS) syn/models/fakeram7_256x256.v syn/models/fakeregfile_128x64.v \
 	  >$(GLS_BUILD)/compile.log 2>&1 || { cat $(GLS_BUILD)/compile.log; exit 1; }
 	@BUILD=$(GLS_BUILD) scripts/run_one.sh gls_netlist vvp -n $(GLS_BUILD)/netlist.vvp +seed=1
-	@for name in gls_rtl gls_rams_rtl gls_rams_macro gls_netlist; do \
+	@for name in gls_rtl gls_rams_rtl gls_rams_macro gls_netlist $(GLS_LAYOUT_NAMES); do \
 	  grep -qx PASS $(GLS_BUILD)/results/$$name || { echo "gls: $$name FAILED"; exit 1; }; \
 	done

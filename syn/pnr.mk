@@ -1,0 +1,64 @@
+# LAYOUT
+# Each unit in PNR_UNITS goes through the flow to detailed routing, then
+# syn/pnr_sta.tcl extracts the routes and times both corners. Units run one
+# after another because a layout run holds several GB.
+PNR_BUILD = $(abspath $(BUILD))/pnr
+PNR_UNITS ?= gfl_link_ctrl gfl_align gfl_regs
+PNR_CORES ?= 2
+
+PNR_ORFS = env TMPDIR=/tmp TERM=xterm $(MAKE) -j1 --no-print-directory -C $(FLOW_HOME) \
+	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_BUILD)/orfs \
+	NUM_CORES=$(PNR_CORES) SYN_NUM_LANES=$(SYN_LANES)
+
+.PHONY: pnr $(addprefix pnr-,$(SYN_UNITS))
+
+pnr: synth-check
+	@mkdir -p $(PNR_BUILD)
+	-@for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-$$unit; done
+	@$(PYTHON) syn/pnr_report.py --dir $(PNR_BUILD) $(PNR_UNITS)
+
+# One unit from a clean start: synthesis to detailed routing, then timing
+$(addprefix pnr-,$(SYN_UNITS)): pnr-%: synth-check
+	@mkdir -p $(PNR_BUILD)/$*
+	@rm -f $(PNR_BUILD)/$*/summary.txt $(PNR_BUILD)/$*/timing.rpt $(PNR_BUILD)/$*/$*.v
+	@echo "pnr: $* started"
+	@$(PNR_ORFS) SYN_UNIT=$* clean_all >$(PNR_BUILD)/$*/flow.log 2>&1
+	@start=$$(date +%s); \
+	if ! $(PNR_ORFS) SYN_UNIT=$* route >>$(PNR_BUILD)/$*/flow.log 2>&1; then \
+	  echo "pnr: $* FAILED in the flow, see $(PNR_BUILD)/$*/flow.log"; \
+	  grep -E "ERROR|Error|error:" $(PNR_BUILD)/$*/flow.log | head -n 20; \
+	  exit 1; \
+	fi; \
+	if ! $(PNR_ORFS) SYN_UNIT=$* PNR_REPORT_DIR=$(PNR_BUILD)/$* RUN_LOG_NAME_STEM=pnr_sta \
+	    RUN_SCRIPT=$(abspath syn/pnr_sta.tcl) run >$(PNR_BUILD)/$*/sta.log 2>&1; then \
+	  echo "pnr: $* FAILED in timing, see $(PNR_BUILD)/$*/sta.log"; \
+	  grep -E "Error|ERROR" $(PNR_BUILD)/$*/sta.log | head -n 20; \
+	  exit 1; \
+	fi; \
+	echo "pnr: $* done ($$(($$(date +%s) - start)) s)"
+
+# GATE-LEVEL CHECK OF ROUTED UNITS
+# The routed netlists of the small control units run their reset testbench in
+# Icarus from unknown values, first on the RTL to check the testbench. A unit
+# with no routed netlist is laid out first.
+GLS_LAYOUT_UNITS := gfl_link_ctrl gfl_align
+GLS_LAYOUT_NAMES := $(foreach unit,$(GLS_LAYOUT_UNITS),gls_$(unit:gfl_%=%)_rtl gls_$(unit:gfl_%=%)_netlist)
+
+.PHONY: gls-layout $(addprefix gls-,$(GLS_LAYOUT_UNITS))
+
+gls-layout: $(addprefix gls-,$(GLS_LAYOUT_UNITS))
+
+$(addprefix gls-,$(GLS_LAYOUT_UNITS)): gls-gfl_%:
+	@mkdir -p $(GLS_BUILD)
+	@rm -f $(GLS_BUILD)/results/gls_$*_rtl $(GLS_BUILD)/results/gls_$*_netlist
+	@test -f $(PNR_BUILD)/gfl_$*/gfl_$*.v || $(MAKE) --no-print-directory pnr-gfl_$*
+	@iverilog -g2012 -Irtl/include -s tb_gls_$* -o $(GLS_BUILD)/$*_rtl.vvp \
+	  syn/gls/tb_gls_$*.v rtl/gfl_$*.v
+	@iverilog -g2012 -Irtl/include -s tb_gls_$* -o $(GLS_BUILD)/$*_netlist.vvp \
+	  syn/gls/tb_gls_$*.v $(PNR_BUILD)/gfl_$*/gfl_$*.v $(GLS_CELLS) \
+	  >$(GLS_BUILD)/$*_compile.log 2>&1 || { cat $(GLS_BUILD)/$*_compile.log; exit 1; }
+	@BUILD=$(GLS_BUILD) scripts/run_one.sh gls_$*_rtl vvp -n $(GLS_BUILD)/$*_rtl.vvp +seed=1
+	@BUILD=$(GLS_BUILD) scripts/run_one.sh gls_$*_netlist vvp -n $(GLS_BUILD)/$*_netlist.vvp +seed=1
+	@for name in gls_$*_rtl gls_$*_netlist; do \
+	  grep -qx PASS $(GLS_BUILD)/results/$$name || { echo "gls: $$name FAILED"; exit 1; }; \
+	done
