@@ -58,9 +58,11 @@ make lint elab mutants test
 | test | unit testbenches (decoder, encoder, aligner, reference codec) and the top-level tests |
 | model | rumur on `model/*.m` (outside CI) |
 | synth | Yosys and OpenSTA on ASAP7 at 360 MHz, unit by unit (outside CI) |
+| pnr | the OpenROAD flow to detailed routing for the units in PNR_UNITS (outside CI) |
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, Python 3 with galois,
-zlib, rumur (for `make model`) and the OpenROAD flow (for `make synth`).
+zlib, rumur (for `make model`), the OpenROAD flow (for `make synth` and
+`make pnr`) and Icarus Verilog (for `make gls`).
 
 ## Measured results
 
@@ -109,8 +111,34 @@ queues were cut to two flits, and the other rows are from the first release's
 `make synth`, so the one-lane gfl_top row still has the old extractor.
 Every unit meets the clock. `make gls` runs the gfl_regs netlist in Icarus from
 unknown values with the ASAP7 cell models and checks that every control output
-is known after reset. Placement, routing, hold and the fast corner have not
-been run.
+is known after reset.
+
+## Layout
+
+`make pnr` takes the units in PNR_UNITS through the OpenROAD flow on ASAP7 to
+detailed routing, from the same config and SDC as synthesis, and times the
+routed design with extracted parasitics at the slow (WC) and fast (BC)
+corners. Slacks are in ps against the 2778 ps clock, and cells exclude fill
+and tap cells. syn/README.rst describes the flow and its reports.
+
+| unit | cells | area um2 | unrouted nets | DRC | WC setup | WC hold | BC setup | BC hold | target |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| gfl_link_ctrl | 1,152 | 149.4 | 0 | 0 | 1418.5 | 14.2 | 1554.9 | 4.9 | `make pnr-gfl_link_ctrl` |
+
+Only gfl_link_ctrl was laid out in full. Its run was made with a hold repair
+margin of 0, before HOLD_SLACK_MARGIN was set to 20 ps in syn/config.mk, and
+has not been repeated with the margin. gfl_align was started with
+`make pnr-gfl_align` and had not finished detailed routing at the time of
+writing, and gfl_regs (10,314 cells) was not started for lack of time. The
+other units were not run because they are above 15,000 cells (gfl_fec_enc at
+31,130, the rest above 77,000). Units above 40,000 cells must be laid out one
+at a time with more memory than was free here, or at a reduced NUM_LANES.
+
+The routed gfl_link_ctrl netlist passes its reset check (`make gls-gfl_link_ctrl`,
+every output known from reset on, seed 1). OpenSTA warns (STA-1111) that the
+FF library of the platform has timing groups on its XOR2, XNOR2 and HA cells
+that the SS library lacks. We have not checked which delays those arcs get at
+BC.
 
 ## Known issues
 
