@@ -39,8 +39,8 @@ $(addprefix pnr-,$(SYN_UNITS)): pnr-%: synth-check
 
 # GATE-LEVEL CHECK OF ROUTED UNITS
 # The routed netlists of the small control units run their reset testbench in
-# Icarus from unknown values, first on the RTL to check the testbench. A unit
-# with no routed netlist is laid out first.
+# Icarus from unknown values, first on the RTL to check the testbench. A
+# missing netlist fails the check rather than starting a layout run.
 GLS_LAYOUT_UNITS := gfl_link_ctrl gfl_align
 GLS_LAYOUT_NAMES := $(foreach unit,$(GLS_LAYOUT_UNITS),gls_$(unit:gfl_%=%)_rtl gls_$(unit:gfl_%=%)_netlist)
 
@@ -51,7 +51,8 @@ gls-layout: $(addprefix gls-,$(GLS_LAYOUT_UNITS))
 $(addprefix gls-,$(GLS_LAYOUT_UNITS)): gls-gfl_%:
 	@mkdir -p $(GLS_BUILD)
 	@rm -f $(GLS_BUILD)/results/gls_$*_rtl $(GLS_BUILD)/results/gls_$*_netlist
-	@test -f $(PNR_BUILD)/gfl_$*/gfl_$*.v || $(MAKE) --no-print-directory pnr-gfl_$*
+	@test -f $(PNR_BUILD)/gfl_$*/gfl_$*.v || \
+	  { echo "gls: gls_$*_netlist FAILED, no routed netlist, run make pnr-gfl_$* first"; exit 1; }
 	@iverilog -g2012 -Irtl/include -s tb_gls_$* -o $(GLS_BUILD)/$*_rtl.vvp \
 	  syn/gls/tb_gls_$*.v rtl/gfl_$*.v
 	@iverilog -g2012 -Irtl/include -s tb_gls_$* -o $(GLS_BUILD)/$*_netlist.vvp \

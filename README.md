@@ -140,7 +140,8 @@ other units were not run because they are above 15,000 cells (gfl_fec_enc at
 at a time with more memory than was free here, or at a reduced NUM_LANES.
 
 The routed gfl_link_ctrl netlist passes its reset check (`make gls-gfl_link_ctrl`,
-every output known from reset on, seed 1). OpenSTA warns (STA-1111) that the
+every output known from reset on, seed 1). `make gls` also checks the routed
+gfl_align netlist, so it fails until a gfl_align layout has been made. OpenSTA warns (STA-1111) that the
 FF library of the platform has timing groups on its XOR2, XNOR2 and HA cells
 that the SS library lacks. We have not checked which delays those arcs get at
 BC.
@@ -154,5 +155,6 @@ BC.
 - Mutant M13 (aligner) survives its test and is waived as equivalent by reasoning, not by an eqy proof.
 - The 18 mutants of the units tested at the top level (sprayer, replay buffer, extractor, resequencer, registers, link control) have not been run. Each needs its own build of the top-level testbench, about 2.5 GB per compiler job, and a first attempt to run them side by side ran out of memory. They are not in CI, so those units' mutant shares are unmet. Mutants M20 and M23 left the table because their lines were rewritten.
 - Coverage and formal targets are not set up yet.
+- `make gls` fails because no gfl_align layout has completed, and its gate-level reset check needs the routed netlist. The gfl_regs layout has not been run, and the gfl_link_ctrl layout was made before the 20 ps hold repair margin was set.
 - Four unit outputs are not driven straight from a register, against the rule in doc/architecture.rst: lc_flush (from the soft reset bit), m_axis_tvalid (withdrawn when a flush starts), dec_valid (gated by the lane soft reset) and sp_rb_rp_ready[1]. All meet timing with over 600 ps to spare.
 - The RX lane queues are two flits deep. They hold when the merge can pair flits and for up to four slot rounds in a row in which every lane holds a flit that cannot pair (DATA of one bank, NAK or INIT), but not for longer runs of DATA of one bank on seven or eight lanes, which a long replay of numbers lost on one lane can come close to (doc/architecture.rst, RX lane assembly and queues). The bound checker's a_no_overflow reports such a case, and no test drives one.
