@@ -127,24 +127,25 @@ and tap cells. syn/README.rst describes the flow and its reports.
 
 Only gfl_link_ctrl was laid out in full. Its run was made with a hold repair
 margin of 0, before HOLD_SLACK_MARGIN was set to 20 ps in syn/config.mk, and
-has not been repeated with the margin. gfl_align was started with
-`make pnr-gfl_align` and stopped in its second detailed routing pass, after
-about an hour, so it has no routed figures. Its global routing had no overflow, and the flow's report after
-global routing (estimated parasitics, worst of both corners) gives 953.5 ps
-of setup slack and 37.1 ps of hold slack, with about 1,500 hold buffers. The
-first detailed routing pass left 4,566 DRC violations and the second had
-brought them to 2,829 at 70% when the run was stopped. These are interim figures and not the routed check of the
-table. gfl_regs (10,314 cells) was not started for lack of time. The
-other units were not run because they are above 15,000 cells (gfl_fec_enc at
-31,130, the rest above 77,000). Units above 40,000 cells must be laid out one
-at a time with more memory than was free here, or at a reduced NUM_LANES.
+has not been repeated with the margin. gfl_align was started with `make
+pnr-gfl_align` and stopped in its second detailed routing pass, after about an
+hour, so it has no routed figures. Its global routing had no overflow, and the
+flow's report after global routing (estimated parasitics, worst of both
+corners) gives 953.5 ps of setup slack and 37.1 ps of hold slack, with about
+1,500 hold buffers. The first detailed routing pass left 4,566 DRC violations
+and the second had brought them to 2,829 at 70% when the run was stopped. These
+are interim figures and not the routed check of the table. gfl_regs (10,314
+cells) was not started for lack of time. The other units were not run because
+they are above 15,000 cells (gfl_fec_enc at 31,130, the rest above 77,000).
+Units above 40,000 cells must be laid out one at a time with more memory than
+was free here, or at a reduced NUM_LANES.
 
-The routed gfl_link_ctrl netlist passes its reset check (`make gls-gfl_link_ctrl`,
-every output known from reset on, seed 1). `make gls` also checks the routed
-gfl_align netlist, so it fails until a gfl_align layout has been made. OpenSTA warns (STA-1111) that the
-FF library of the platform has timing groups on its XOR2, XNOR2 and HA cells
-that the SS library lacks. We have not checked which delays those arcs get at
-BC.
+The routed gfl_link_ctrl netlist passes its reset check (`make
+gls-gfl_link_ctrl`, every output known from reset on, seed 1). `make gls` also
+checks the routed gfl_align netlist, so it fails until a gfl_align layout has
+been made. OpenSTA warns (STA-1111) that the FF library of the platform has
+timing groups on its XOR2, XNOR2 and HA cells that the SS library lacks. We
+have not checked which delays those arcs get at BC.
 
 ## Known issues
 
