@@ -27,6 +27,7 @@ LINT_BUILDS := rtl/gfl_top.f
 -include model/model.mk
 -include formal/formal.mk
 -include syn/synth.mk
+-include syn/pnr.mk
 
 .PHONY: all lint test test-runs coverage elab model mutants clean $(TESTS)
 

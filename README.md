@@ -66,10 +66,12 @@ make lint elab mutants test formal
 | formal | SymbiYosys proofs of the resequencer, link control, lane queue, new-flit buffer and decoder control on small harnesses (formal/) |
 | model | rumur on `model/*.m` (outside CI) |
 | synth | Yosys and OpenSTA on ASAP7 at 360 MHz, unit by unit (outside CI) |
+| pnr | the OpenROAD flow to detailed routing for the units in PNR_UNITS (outside CI) |
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with yices
-and ABC (for `make formal`), Python 3 with galois,
-zlib, rumur (for `make model`) and the OpenROAD flow (for `make synth`).
+and ABC (for `make formal`), Python 3 with galois, zlib, rumur (for
+`make model`), the OpenROAD flow (for `make synth` and `make pnr`) and Icarus
+Verilog (for `make gls`).
 
 ## Measured results
 
@@ -118,8 +120,41 @@ queues were cut to two flits, and the other rows are from the first release's
 `make synth`, so the one-lane gfl_top row still has the old extractor.
 Every unit meets the clock. `make gls` runs the gfl_regs netlist in Icarus from
 unknown values with the ASAP7 cell models and checks that every control output
-is known after reset. Placement, routing, hold and the fast corner have not
-been run.
+is known after reset.
+
+## Layout
+
+`make pnr` takes the units in PNR_UNITS through the OpenROAD flow on ASAP7 to
+detailed routing, from the same config and SDC as synthesis, and times the
+routed design with extracted parasitics at the slow (WC) and fast (BC)
+corners. Slacks are in ps against the 2778 ps clock, and cells exclude fill
+and tap cells. syn/README.rst describes the flow and its reports.
+
+| unit | cells | area um2 | unrouted nets | DRC | WC setup | WC hold | BC setup | BC hold | target |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| gfl_link_ctrl | 1,152 | 149.4 | 0 | 0 | 1418.5 | 14.2 | 1554.9 | 4.9 | `make pnr-gfl_link_ctrl` |
+
+Only gfl_link_ctrl was laid out in full. Its run was made with a hold repair
+margin of 0, before HOLD_SLACK_MARGIN was set to 20 ps in syn/config.mk, and
+has not been repeated with the margin. gfl_align was started with `make
+pnr-gfl_align` and stopped in its second detailed routing pass, after about an
+hour, so it has no routed figures. Its global routing had no overflow, and the
+flow's report after global routing (estimated parasitics, worst of both
+corners) gives 953.5 ps of setup slack and 37.1 ps of hold slack, with about
+1,500 hold buffers. The first detailed routing pass left 4,566 DRC violations
+and the second had brought them to 2,829 at 70% when the run was stopped. These
+are interim figures and not the routed check of the table. gfl_regs (10,314
+cells) was not started for lack of time. The other units were not run because
+they are above 15,000 cells (gfl_fec_enc at 31,130, the rest above 77,000).
+Units above 40,000 cells must be laid out one at a time with more memory than
+was free here, or at a reduced NUM_LANES.
+
+The routed gfl_link_ctrl netlist passes its reset check (`make
+gls-gfl_link_ctrl`, every output known from reset on, seed 1). `make gls` also
+checks the routed gfl_align netlist, so it fails until a gfl_align layout has
+been made. OpenSTA warns (STA-1111) that the FF library of the platform has
+timing groups on its XOR2, XNOR2 and HA cells that the SS library lacks. We
+have not checked which delays those arcs get at BC.
 
 ## Known issues
 
@@ -133,4 +168,5 @@ been run.
 - Mutant M13 (aligner) survives its test and is waived as equivalent by reasoning, not by an eqy proof.
 - The mutants of the units tested at the top level (sprayer, replay buffer, extractor, resequencer, registers, link control, 23 rows) have not been run. Each needs its own build of the top-level testbench, about 2.5 GB per compiler job and several minutes, so they are not in CI and those units' mutant shares are unmet. Mutants M06, M07, M20, M23 and M28 left the table because their lines were rewritten.
 - The replay buffer has no formal proof yet, and the decoder's proof is bounded (depth 28 at 5-beat codewords).
-- gfl_top at eight lanes has not been synthesized as one design, and layout has run only on the small units listed under Layout.
+- gfl_top at eight lanes has not been synthesized as one design. Layout has run only on gfl_link_ctrl (see Layout). The gfl_align layout did not finish, the gfl_regs layout was not run, and the gfl_link_ctrl layout was made before the 20 ps hold repair margin was set.
+- `make gls` fails because no gfl_align layout has completed, and its gate-level reset check needs the routed netlist.
