@@ -115,9 +115,11 @@ gfl_top at eight lanes is about 1.6 M cells and was not run as one design.
 | gfl_link_ctrl | 825 | 128 | 122 | 1693.7 | none |
 | gfl_top, one lane | 534,439 | 54,888 | 159,051 | 1088.2 | 32 fakeram7_256x256, 3 fakeregfile_128x64 |
 
-The gfl_rx_extract row is from `make synth-gfl_rx_extract` after its lane
-queues were cut to two flits, and the other rows are from the first release's
-`make synth`, so the one-lane gfl_top row still has the old extractor.
+The rows of gfl_rx_extract, gfl_spray, gfl_replay, gfl_regs and
+gfl_link_ctrl are from `make synth-<unit>` runs of the second release's RTL.
+The other rows, the one-lane gfl_top row included, are from the first
+release's `make synth`, so that gfl_top row still has the old extractor and
+replay buffer.
 Every unit meets the clock. `make gls` runs the gfl_regs netlist in Icarus from
 unknown values with the ASAP7 cell models and checks that every control output
 is known after reset.
