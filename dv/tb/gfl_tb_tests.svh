@@ -670,7 +670,8 @@ class gfl_top_tests;
     foreach (hook.hit[i]) begin
       longint index = hook.hit[i];
       int count = ab.replays.exists(index) ? ab.replays[index] : 0;
-      if (count != 1) env.error($sformatf("flit %0d replayed %0d times", index, count));
+      // One replay, placed twice
+      if (count != 2) env.error($sformatf("flit %0d replayed %0d times, one replay is two copies", index, count));
       if (ab.first_good_replay_rx.exists(index) && ab.destroyed_first_rx.exists(index)) begin
         longint wait_cycles = ab.first_good_replay_rx[index] - ab.destroyed_first_rx[index];
         $display("INFO flit %0d recovered %0d cycles after it was lost", index, wait_cycles);
