@@ -623,14 +623,16 @@ Proofs
    * - link_ctrl
      - UP only after an INIT with a valid echo of the current epoch, taken in
        INIT after the init guard and after the last re-initialization. Each
-       trigger (a rise of the soft reset bit, a bad INIT after the UP guard, no
-       lane locked for LINKDOWN_TIMEOUT) is followed in the next cycle by DOWN
-       with a flush, the epoch stepped and the peer epoch cleared, and by INIT
-       within 3 cycles of the trigger or of the soft reset bit falling, never
-       passing through UP. In INIT an INIT flit is requested at least every
-       INIT_PERIOD + 2 cycles.
+       cause (a write setting the soft reset bit, a bad INIT after the UP
+       guard, no lane locked for LINKDOWN_TIMEOUT) is held for one cycle, in
+       which a further cause joins it, and is then followed by DOWN with a
+       flush, the epoch stepped and the peer epoch cleared, and by INIT within
+       4 cycles of the cause or of the soft reset bit falling, never passing
+       through UP after the held cycle. In INIT an INIT flit is requested at
+       least every INIT_PERIOD + 4 cycles. The soft reset bit is assumed to
+       rise exactly one cycle after cfg_link_rst_set, as gfl_regs drives it.
      - abc pdr, unbounded
-     - 3 s
+     - 5 s
    * - spray_lane
      - The lane queue count follows a reference queue and never exceeds 2, a
        slot request that finds a flit (one written in the same cycle included)

@@ -3,6 +3,7 @@ module gfl_link_ctrl_formal (
     input wire clk,
     input wire rst_n,
     input wire cfg_link_rst,
+    input wire cfg_link_rst_set,
     input wire [3:0] cfg_init_period,
     input wire [3:0] cfg_status_period,
     input wire [3:0] cfg_linkdown_timeout,
@@ -21,7 +22,7 @@ module gfl_link_ctrl_formal (
   localparam integer COUNT_W = GFL_TIMER_W + 1;
   localparam [COUNT_W-1:0] COUNT_FULL = {COUNT_W{1'b1}};
   localparam [COUNT_W-1:0] COUNT_ONE = 1;
-  localparam [COUNT_W-1:0] DOWN_MAX = 3;  // cycles from a trigger, or the end of a soft reset, to INIT
+  localparam [COUNT_W-1:0] DOWN_MAX = 4;  // cycles from a cause, or the end of a soft reset, to INIT
 
   wire lc_link_up;
   wire [1:0] lc_link_state;
@@ -37,11 +38,13 @@ module gfl_link_ctrl_formal (
   wire lc_ev_link_up;
   wire lc_ev_link_down;
   wire lc_ev_reinit;
+  wire lc_reinit_next;
 
   gfl_link_ctrl u_link_ctrl (
       .clk                  (clk),
       .rst_n                (rst_n),
       .cfg_link_rst         (cfg_link_rst),
+      .cfg_link_rst_set     (cfg_link_rst_set),
       .cfg_init_period      (cfg_init_period),
       .cfg_status_period    (cfg_status_period),
       .cfg_linkdown_timeout (cfg_linkdown_timeout),
@@ -66,7 +69,8 @@ module gfl_link_ctrl_formal (
       .lc_status_send       (lc_status_send),
       .lc_ev_link_up        (lc_ev_link_up),
       .lc_ev_link_down      (lc_ev_link_down),
-      .lc_ev_reinit         (lc_ev_reinit)
+      .lc_ev_reinit         (lc_ev_reinit),
+      .lc_reinit_next       (lc_reinit_next)
   );
 
 `ifdef FORMAL
@@ -76,10 +80,14 @@ module gfl_link_ctrl_formal (
   reg [3:0] status_period_q;
   reg [3:0] linkdown_timeout_q;
   reg [3:0] init_guard_q;
+  reg rst_level_q;  // cfg_link_rst in the last cycle
+  reg rst_set_prev_q;  // cfg_link_rst_set in the last cycle
 
   initial started_q = 1'b0;
   always @(posedge clk) begin
     started_q          <= 1'b1;
+    rst_level_q        <= cfg_link_rst;
+    rst_set_prev_q     <= cfg_link_rst_set;
     init_period_q      <= cfg_init_period;
     status_period_q    <= cfg_status_period;
     linkdown_timeout_q <= cfg_linkdown_timeout;
@@ -91,8 +99,13 @@ module gfl_link_ctrl_formal (
   always @* begin
     if (!started_q) begin
       assume (!rst_n);
+      assume (!cfg_link_rst && !cfg_link_rst_set);
     end else begin
       assume (rst_n);
+      // As gfl_regs drives them, LINK_CTRL bit 0 rises exactly one cycle after
+      // the set warning, which comes only while the bit is 0.
+      assume (!cfg_link_rst_set || !cfg_link_rst);
+      assume ((cfg_link_rst && !rst_level_q) == rst_set_prev_q);
       assume (cfg_init_period == init_period_q);
       assume (cfg_status_period == status_period_q);
       assume (cfg_linkdown_timeout == linkdown_timeout_q);
@@ -110,6 +123,7 @@ module gfl_link_ctrl_formal (
   reg [COUNT_W-1:0] up_cycles_q;  // cycles in UP
   reg [COUNT_W-1:0] unlocked_q;  // UP cycles with no lane locked, in a row
   reg echo_seen_q;  // a valid echo of our epoch taken after the init guard
+  reg wait_q;  // a cause was taken, the re-initialization starts at the next edge
   reg pending_q;  // a re-initialization has not yet reached INIT
   reg [COUNT_W-1:0] pending_cycles_q;
   reg [COUNT_W-1:0] since_init_q;  // INIT cycles since the last INIT flit was requested
@@ -119,10 +133,11 @@ module gfl_link_ctrl_formal (
 
   // The UP guard is taken to end one cycle late, so that either reading of
   // the first guarded cycle counts as inside it.
-  wire trigger_rst = cfg_link_rst && !link_rst_q;
+  // A cause is held for one cycle before the link goes DOWN, and a cause in
+  // that cycle is part of the same re-initialization.
   wire trigger_bad = in_up && ex_init_rx_valid && rx_bad && (up_cycles_q > {1'b0, init_guard_q});
   wire trigger_lock = in_up && !al_any_locked && (unlocked_q >= {1'b0, linkdown_timeout_q});
-  wire trigger = trigger_rst || trigger_bad || trigger_lock;
+  wire trigger = !wait_q && (cfg_link_rst_set || trigger_bad || trigger_lock);
 
   wire echo_now = in_init && ex_init_rx_valid && ex_init_rx_echo_valid &&
       (ex_init_rx_echo_epoch == lc_epoch) && (init_cycles_q >= {1'b0, init_guard_q});
@@ -130,6 +145,7 @@ module gfl_link_ctrl_formal (
   always @(posedge clk) begin
     if (!rst_n) begin
       link_rst_q       <= 1'b0;
+      wait_q           <= 1'b0;
       init_cycles_q    <= {COUNT_W{1'b0}};
       up_cycles_q      <= {COUNT_W{1'b0}};
       unlocked_q       <= {COUNT_W{1'b0}};
@@ -139,6 +155,7 @@ module gfl_link_ctrl_formal (
       since_init_q     <= {COUNT_W{1'b0}};
     end else begin
       link_rst_q <= cfg_link_rst;
+      wait_q     <= trigger;
 
       if (!in_init || trigger) init_cycles_q <= {COUNT_W{1'b0}};
       else if (init_cycles_q != COUNT_FULL) init_cycles_q <= init_cycles_q + COUNT_ONE;
@@ -149,7 +166,7 @@ module gfl_link_ctrl_formal (
       if (!in_up || trigger || al_any_locked) unlocked_q <= {COUNT_W{1'b0}};
       else if (unlocked_q != COUNT_FULL) unlocked_q <= unlocked_q + COUNT_ONE;
 
-      if (trigger || in_down) echo_seen_q <= 1'b0;
+      if (wait_q || in_down) echo_seen_q <= 1'b0;
       else if (echo_now) echo_seen_q <= 1'b1;
 
       if (trigger) begin
@@ -169,11 +186,11 @@ module gfl_link_ctrl_formal (
   end
 
   // PROPERTIES
-  reg trigger_q;
+  reg start_q;
   reg [1:0] epoch_q;
   always @(posedge clk) begin
-    trigger_q <= rst_n && trigger;
-    epoch_q   <= lc_epoch;
+    start_q <= rst_n && wait_q;
+    epoch_q <= lc_epoch;
   end
 
   always @(posedge clk) begin
@@ -184,17 +201,17 @@ module gfl_link_ctrl_formal (
       assert (lc_link_up == in_up);
       assert (lc_link_state != 2'd3);
 
-      // every trigger leads to DOWN, then INIT
-      if (trigger_q) begin
+      // every cause leads to DOWN, then INIT
+      if (start_q) begin
         assert (in_down && lc_flush && lc_ev_reinit && !lc_peer_epoch_valid);
         assert (lc_epoch == epoch_q + 2'd1);
       end
-      assert (!pending_q || !in_up);
+      assert (!pending_q || wait_q || !in_up);
       assert (!pending_q || pending_cycles_q <= DOWN_MAX);
       assert (!in_down || lc_flush);
 
-      // INIT flits while in INIT
-      assert (since_init_q <= {1'b0, init_period_q} + COUNT_ONE + COUNT_ONE);
+      // INIT flits while in INIT, with two more cycles while a cause is held
+      assert (since_init_q <= {1'b0, init_period_q} + COUNT_ONE + COUNT_ONE + COUNT_ONE + COUNT_ONE);
     end
   end
 

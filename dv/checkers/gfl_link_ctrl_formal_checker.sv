@@ -3,6 +3,7 @@ module gfl_link_ctrl_formal_checker (
     input logic clk,
     input logic rst_n,
     input logic cfg_link_rst,
+    input logic cfg_link_rst_set,
     input logic [19:0] cfg_init_period,
     input logic [19:0] cfg_linkdown_timeout,
     input logic [19:0] cfg_init_guard,
@@ -26,7 +27,7 @@ module gfl_link_ctrl_formal_checker (
   localparam logic [1:0] DOWN = 2'd0;
   localparam logic [1:0] INIT = 2'd1;
   localparam logic [1:0] UP = 2'd2;
-  localparam logic [COUNT_W-1:0] DOWN_MAX = 3;
+  localparam logic [COUNT_W-1:0] DOWN_MAX = 4;
 
   wire in_down = (lc_link_state == DOWN);
   wire in_init = (lc_link_state == INIT);
@@ -38,6 +39,7 @@ module gfl_link_ctrl_formal_checker (
   logic [COUNT_W-1:0] up_cycles_q;
   logic [COUNT_W-1:0] unlocked_q;
   logic echo_seen_q;
+  logic wait_q;
   logic pending_q;
   logic [COUNT_W-1:0] pending_cycles_q;
   logic [COUNT_W-1:0] since_init_q;
@@ -47,10 +49,11 @@ module gfl_link_ctrl_formal_checker (
 
   // The UP guard is taken to end one cycle late, so that either reading of
   // the first guarded cycle counts as inside it.
-  wire trigger_rst = cfg_link_rst && !link_rst_q;
+  // A cause is held for one cycle before the link goes DOWN, and a cause in
+  // that cycle is part of the same re-initialization.
   wire trigger_bad = in_up && ex_init_rx_valid && rx_bad && (up_cycles_q > {1'b0, cfg_init_guard});
   wire trigger_lock = in_up && !al_any_locked && (unlocked_q >= {1'b0, cfg_linkdown_timeout});
-  wire trigger = trigger_rst || trigger_bad || trigger_lock;
+  wire trigger = !wait_q && (cfg_link_rst_set || trigger_bad || trigger_lock);
 
   wire echo_now = in_init && ex_init_rx_valid && ex_init_rx_echo_valid &&
       (ex_init_rx_echo_epoch == lc_epoch) && (init_cycles_q >= {1'b0, cfg_init_guard});
@@ -58,6 +61,7 @@ module gfl_link_ctrl_formal_checker (
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       link_rst_q       <= 1'b0;
+      wait_q           <= 1'b0;
       init_cycles_q    <= '0;
       up_cycles_q      <= '0;
       unlocked_q       <= '0;
@@ -67,6 +71,7 @@ module gfl_link_ctrl_formal_checker (
       since_init_q     <= '0;
     end else begin
       link_rst_q <= cfg_link_rst;
+      wait_q     <= trigger;
 
       if (!in_init || trigger) init_cycles_q <= '0;
       else if (init_cycles_q != '1) init_cycles_q <= init_cycles_q + 1'b1;
@@ -77,7 +82,7 @@ module gfl_link_ctrl_formal_checker (
       if (!in_up || trigger || al_any_locked) unlocked_q <= '0;
       else if (unlocked_q != '1) unlocked_q <= unlocked_q + 1'b1;
 
-      if (trigger || in_down) echo_seen_q <= 1'b0;
+      if (wait_q || in_down) echo_seen_q <= 1'b0;
       else if (echo_now) echo_seen_q <= 1'b1;
 
       if (trigger) begin
@@ -103,14 +108,14 @@ module gfl_link_ctrl_formal_checker (
   a_formal_up_flag :
   assert property (@(posedge clk) disable iff (!rst_n) lc_link_up == in_up && lc_link_state != 2'd3);
 
-  // EVERY TRIGGER LEADS TO INIT
+  // EVERY CAUSE LEADS TO INIT
   a_formal_trigger_down :
   assert property (@(posedge clk) disable iff (!rst_n)
-      trigger |=> in_down && lc_flush && lc_ev_reinit && !lc_peer_epoch_valid &&
+      wait_q |=> in_down && lc_flush && lc_ev_reinit && !lc_peer_epoch_valid &&
       lc_epoch == $past(lc_epoch) + 2'd1);
 
   a_formal_pending_not_up :
-  assert property (@(posedge clk) disable iff (!rst_n) pending_q |-> !in_up);
+  assert property (@(posedge clk) disable iff (!rst_n) pending_q && !wait_q |-> !in_up);
 
   a_formal_pending_bound :
   assert property (@(posedge clk) disable iff (!rst_n) pending_q |-> pending_cycles_q <= DOWN_MAX);
@@ -121,7 +126,7 @@ module gfl_link_ctrl_formal_checker (
   // INIT FLITS WHILE IN INIT
   a_formal_init_period :
   assert property (@(posedge clk) disable iff (!rst_n)
-      since_init_q <= {1'b0, cfg_init_period} + 21'd2);
+      since_init_q <= {1'b0, cfg_init_period} + 21'd4);
 
 endmodule
 

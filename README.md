@@ -54,7 +54,7 @@ in Verilog-2005 for one 360 MHz core clock on ASAP7.
 The test command, which `.ci/run` calls after installing what it needs:
 
 ```
-make lint elab mutants test formal
+make lint elab mutants test formal coverage
 ```
 
 | target | what it runs |
@@ -64,6 +64,7 @@ make lint elab mutants test formal
 | mutants | the mutant table's rows for the units named in MUTANT_UNITS, each applied to a copy |
 | test | unit testbenches (decoder, encoder, aligner, reference codec) and the top-level tests |
 | formal | SymbiYosys proofs of the resequencer, link control, lane queue, new-flit buffer and decoder control on small harnesses (formal/) |
+| coverage | merged line, branch and cover-point coverage of the test runs, against the targets and dv/coverage/exclusions.txt |
 | model | rumur on `model/*.m` (outside CI) |
 | synth | Yosys and OpenSTA on ASAP7 at 360 MHz, unit by unit (outside CI) |
 | pnr | the OpenROAD flow to detailed routing for the units in PNR_UNITS (outside CI) |
