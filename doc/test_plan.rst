@@ -149,7 +149,7 @@ Top-level tests
    * - top_no_nak_under_load
      - 1
      - both directions loaded, STATUS_PERIOD short, skew up to 48 beats
-     - CNT_NAK_TX, CNT_REPLAY_FLITS and CNT_GOBACK zero at both ends
+     - CNT_NAK_TX and CNT_REPLAY_FLITS zero at both ends
    * - top_ctrl_ahead_of_data
      - 1
      - one lane, a STATUS queued just ahead of a burst of data
@@ -503,8 +503,8 @@ test of the suite, and make coverage fails otherwise.
    * - seq_wrap
      - N, O and E each wrapping from 4095 to 0
    * - goback_cause
-     - go-back started by a NAK, by the ack timeout, and restarted while
-       running
+     - replays started by a NAK and by the ack timeout, and a NAK arriving
+       while replays are offered
    * - holdoff_skip
      - a NAK ignored because every number it reports is in holdoff
    * - nak_repeat
@@ -896,9 +896,9 @@ exclusion list gives the reasons in full.
 These cover points are formed from unit ports, where the internal event is
 not visible:
 
-* goback_cause counts a replay started by a NAK when replay offers begin
-  within 32 cycles of a NAK, and a restart when a NAK arrives while replay
-  offers are valid.
+* goback_cause counts replays started by a NAK when replay offers begin
+  within 32 cycles of a NAK, and a NAK that arrives while replay offers are
+  valid.
 * holdoff_skip is a NAK whose every number the probe saw NAKed, and so
   replayed, less than HOLDOFF_PERIOD cycles before.
 * link_state takes the cause of leaving UP from the soft reset bit or the
