@@ -777,11 +777,11 @@ second of one core. top_goodput runs about 500,000 cycles, which took 494 s
 of CPU time on seed 1, and the run lengths above were chosen to keep it under
 10 minutes.
 
-We ran seeds 1, 2 and 3 on selective replay, seed 1 in the suite and the
-others by hand (+seed=2, +seed=3). The error-free figures at every lane delay
-and on every seed were 1.0743 to 1.0755 flits per cycle in both directions,
-99.2% to 99.3% of C, so they vary by about 0.1%. The rest of C is taken by
-STATUS and NAK flits. With errors the spread is much wider:
+We ran seeds 1, 2 and 3 with every replay and NAK placed twice, seed 1 in
+the suite and the others by hand (+seed=2, +seed=3). The error-free figures at
+every lane delay and on every seed were 1.0744 to 1.0755 flits per cycle in
+both directions, 99.2% to 99.3% of C, so they vary by about 0.1%. The rest of
+C is taken by STATUS and NAK flits. With errors:
 
 .. list-table::
    :header-rows: 1
@@ -793,27 +793,25 @@ STATUS and NAK flits. With errors the spread is much wider:
      - 1 us loop, A to B
      - 1 us loop, B to A
    * - 1
-     - 43
-     - 361
-     - 95.5%
-     - 96.2%
+     - 49
+     - 358
+     - 98.8%
+     - 99.0%
    * - 2
-     - 44
-     - 356
-     - 99.5%
-     - 93.8%
-   * - 3
-     - 41
+     - 49
      - 362
-     - 97.9%
-     - 93.7%
+     - 99.3%
+     - 98.9%
+   * - 3
+     - 46
+     - 358
+     - 98.7%
+     - 98.8%
 
-Each window held 86 to 105 uncorrectable codewords per direction. Over the
-six figures the mean is 96.1% and the range 93.7% to 99.5%, so one seed of
-90,000 cycles can move by several percent. We have not traced which losses
-cost the most. The RTL we ran placed every replay once (CNT_DUP was 0), and
-the Interface specification (Replay) expects a loss whose single replay is
-lost as well to stall the window for a second NAK round.
+Each window held 76 to 97 uncorrectable codewords per direction. Over the six
+figures the range is 98.7% to 99.3%. With each replay and NAK placed once, the
+same three seeds gave 93.7% to 99.5%, because a loss whose NAK or replay was
+lost as well waited for a second NAK round (Design review, row 25).
 
 Goodput against lane capacity
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
