@@ -476,8 +476,8 @@ Unit tests
 Cover points
 ------------
 
-Each cover point below is a covergroup named cg_ and the point's name
-(cg_tx_tuser and so on) in dv/tb/gfl_tb_cover.svh, with one bin for each event
+Each cover point below is a covergroup named ``cg_`` and the point's name
+(``cg_tx_tuser`` and so on) in dv/tb/gfl_tb_cover.svh, with one bin for each event
 the row lists, and slot_type has one bin for each of the 200 lane, slot and
 type cells. The environment samples the client ports and every flit the
 reference lane decoders record. The other points are sampled by probes bound
@@ -856,7 +856,7 @@ also printed for each unit, which the report forms from these files:
    * - Unit
      - Files
    * - gfl_spray
-     - gfl_spray.v, gfl_spray_\*.v
+     - gfl_spray.v, ``gfl_spray_*.v``
    * - gfl_replay
      - gfl_replay.v, gfl_replay_nak.v
    * - gfl_fec_enc
@@ -864,9 +864,9 @@ also printed for each unit, which the report forms from these files:
    * - gfl_align
      - gfl_align.v
    * - gfl_rs_dec
-     - gfl_rs_dec.v, gfl_rs_\*.v, gfl_gf_mul.v
+     - gfl_rs_dec.v, ``gfl_rs_*.v``, gfl_gf_mul.v
    * - gfl_rx_extract
-     - gfl_rx_extract.v, gfl_rx_\*.v
+     - gfl_rx_extract.v, ``gfl_rx_*.v``
    * - gfl_reseq
      - gfl_reseq.v
    * - gfl_regs
@@ -874,7 +874,7 @@ also printed for each unit, which the report forms from these files:
    * - gfl_link_ctrl
      - gfl_link_ctrl.v
    * - gfl_top
-     - gfl_top.v and the wrappers gfl_ram_\*.v, gfl_reset_sync.v, gfl_crc32.v
+     - gfl_top.v and the wrappers ``gfl_ram_*.v``, gfl_reset_sync.v, gfl_crc32.v
 
 An RTL file that belongs to no unit fails the report. Every exclusion is a
 line of dv/coverage/exclusions.txt with its reason, and an exclusion that
