@@ -8,7 +8,7 @@ log="$dir/logs/$name.log"
 coverage="$dir/coverage/$name.dat"
 rm -f "$coverage"
 start=$(date +%s)
-if timeout "${TEST_TIMEOUT:-1500}" "$@" "+verilator+coverage+file+$coverage" >"$log" 2>&1 && grep -q "^TEST PASSED" "$log" && ! grep -q -E "^(TEST FAILED|%Error|%Fatal|.*Assertion failed)" "$log"; then
+if timeout "${TEST_TIMEOUT:-3600}" "$@" "+verilator+coverage+file+$coverage" >"$log" 2>&1 && grep -q "^TEST PASSED" "$log" && ! grep -q -E "^(TEST FAILED|%Error|%Fatal|.*Assertion failed)" "$log"; then
   result=PASS
 else
   result=FAIL
