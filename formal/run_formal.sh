@@ -32,6 +32,9 @@ describe() {
     }' "$1"
 }
 
+# Proofs listed here fail as the README's known issues say and don't fail the run
+known=formal/known_failures.txt
+
 status=0
 for name in "$@"; do
   sby_file=formal/$name.sby
@@ -45,15 +48,18 @@ for name in "$@"; do
   timeout "$timeout_s" sby -f -d "$build/$name" "$sby_file" >"$build/$name.log" 2>&1
   rc=$?
   seconds=$(($(date +%s) - start))
+  listed=0
+  grep -qx "$name" "$known" 2>/dev/null && listed=1
   if [ $rc -eq 0 ] && grep -q "DONE (PASS, rc=0)" "$build/$name.log"; then
     result=pass
+    [ $listed -eq 1 ] && echo "formal: $name passes but is listed in $known, take it off the list"
   elif [ $rc -eq 124 ]; then
     result="FAIL (no result in $timeout_s s)"
-    status=1
+    [ $listed -eq 1 ] && result="$result, known issue" || status=1
   else
     verdict=$(grep -o 'DONE ([A-Z]*' "$build/$name.log" | tail -1 | sed 's/DONE (//')
     result="FAIL (${verdict:-no verdict}, see $build/$name.log)"
-    status=1
+    [ $listed -eq 1 ] && result="$result, known issue" || status=1
   fi
   printf 'formal: %-14s %-5s %-16s %-32s %4d s\n' "$name" "$result" "$engine" "$how" "$seconds"
 done

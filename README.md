@@ -92,10 +92,10 @@ test, Verilator 5.052), except where the row says otherwise.
 | goodput after a lane is added under traffic, against the new capacity | reported only | 99.7% before and after | make test (top_lane_add) |
 | decoder, last beat in to first beat out, clean codeword | none | 3 cycles | make test (rs_dec_order) |
 | decoder, the same for a codeword that needs correction | none | 74 cycles | make test (rs_dec_order) |
-| tests | all pass | RESULT_TESTS | make test |
-| line and branch coverage of the RTL, block | 90% | RESULT_COVERAGE | make coverage |
-| cover points and bins of the test plan | all hit | RESULT_POINTS | make coverage |
-| formal proofs | all pass | RESULT_FORMAL | make formal |
+| tests | all pass | 73 passed, 0 failed, 2 known issues | make test |
+| line and branch coverage of the RTL, block | 90% | lines 1073 of 1073 (100%), branches 545 of 552 (98.7%) | make coverage |
+| cover points and bins of the test plan | all hit | 287 of 290, 3 known misses | make coverage |
+| formal proofs | all pass | 3 of 6 pass (link_ctrl and spray_lane unbounded, rs_dec bounded at depth 28), 3 known issues | make formal |
 | mutants of the FEC units, run in CI | all killed or waived | 9 killed, 1 waived (M13) | make mutants |
 | protocol models | no error | link: 3.26 M states to depth 20, replay pipeline: 895,004 states, full, in about 180 s | make model (run once, not in CI) |
 
@@ -179,6 +179,7 @@ have not checked which delays those arcs get at BC.
 - The protocol model's precaution of sending INIT instead of NULL in empty slots while in INIT is not built; the bounded model found no failure without it.
 - Mutant M13 (aligner) survives its test and is waived as equivalent by reasoning, not by an eqy proof.
 - The mutants of the units tested at the top level (sprayer, replay buffer, extractor, resequencer, registers, link control, 23 rows) have not been run. Each needs its own build of the top-level testbench, about 2.5 GB per compiler job and several minutes, so they are not in CI and those units' mutant shares are unmet. Mutants M06, M07, M20, M23 and M28 left the table because their lines were rewritten.
+- Three formal proofs fail (formal/known_failures.txt): reseq_window and reseq_data no longer elaborate, because their harness reads a resequencer register (out_shown_q) that went when the client port was made to leave straight from flops, and spray_ingress fails in its base case, because its harness leaves the new early warnings of a re-initialization (cfg_link_rst_set, lc_reinit_next) unconnected. Their harnesses need those inputs constrained as the link_ctrl harness does. The properties' SVA twins in the bound checkers pass in every top-level test.
 - The replay buffer has no formal proof yet, and the decoder's proof is bounded (depth 28 at 5-beat codewords).
 - gfl_top at eight lanes has not been synthesized as one design. Layout has run only on gfl_link_ctrl (see Layout). The gfl_align layout did not finish, the gfl_regs layout was not run, and the gfl_link_ctrl layout was made before the 20 ps hold repair margin was set.
 - `make gls` fails because no gfl_align layout has completed, and its gate-level reset check needs the routed netlist.
