@@ -178,7 +178,7 @@ have not checked which delays those arcs get at BC.
 - The link model is searched to a depth of 20 rules, not exhaustively, and checks no liveness. The replay pipeline model leaves out the output queue, stale acks and the ack timer's count (doc/protocol_model.rst).
 - The protocol model's precaution of sending INIT instead of NULL in empty slots while in INIT is not built; the bounded model found no failure without it.
 - Mutant M13 (aligner) survives its test and is waived as equivalent by reasoning, not by an eqy proof.
-- The mutants of the units tested at the top level (sprayer, replay buffer, extractor, resequencer, registers, link control, 23 rows) have not been run. Each needs its own build of the top-level testbench, about 2.5 GB per compiler job and several minutes, so they are not in CI and those units' mutant shares are unmet. Mutants M06, M07, M20, M23 and M28 left the table because their lines were rewritten.
+- The mutants of the units tested at the top level (sprayer, replay buffer, extractor, resequencer, registers, link control, 21 rows) have not been run. Each needs its own build of the top-level testbench, about 2.5 GB per compiler job and several minutes, so they are not in CI and those units' mutant shares are unmet. Mutants M06, M07, M20, M23 and M28 left the table because their lines were rewritten.
 - Three formal proofs fail (formal/known_failures.txt): reseq_window and reseq_data no longer elaborate, because their harness reads a resequencer register (out_shown_q) that went when the client port was made to leave straight from flops, and spray_ingress fails in its base case, because its harness leaves the new early warnings of a re-initialization (cfg_link_rst_set, lc_reinit_next) unconnected. Their harnesses need those inputs constrained as the link_ctrl harness does. The properties' SVA twins in the bound checkers pass in every top-level test.
 - The replay buffer has no formal proof yet, and the decoder's proof is bounded (depth 28 at 5-beat codewords).
 - gfl_top at eight lanes has not been synthesized as one design. Layout has run only on gfl_link_ctrl (see Layout). The gfl_align layout did not finish, the gfl_regs layout was not run, and the gfl_link_ctrl layout was made before the 20 ps hold repair margin was set.
