@@ -3,6 +3,8 @@ module gfl_spray_ingress_formal (
     clk,
     rst_n,
     lc_flush,
+    lc_reinit_next,
+    cfg_link_rst_set,
     lc_link_up,
     lc_epoch,
     s_axis_tvalid,
@@ -24,6 +26,8 @@ module gfl_spray_ingress_formal (
   input wire clk;
   input wire rst_n;
   input wire lc_flush;
+  input wire lc_reinit_next;
+  input wire cfg_link_rst_set;
   input wire lc_link_up;
   input wire [GFL_EPOCH_W-1:0] lc_epoch;
   input wire s_axis_tvalid;
@@ -45,8 +49,10 @@ module gfl_spray_ingress_formal (
   gfl_spray_ingress u_ingress (
       .clk           (clk),
       .rst_n         (rst_n),
-      .lc_flush      (lc_flush),
-      .lc_link_up    (lc_link_up),
+      .lc_flush        (lc_flush),
+      .lc_reinit_next  (lc_reinit_next),
+      .cfg_link_rst_set(cfg_link_rst_set),
+      .lc_link_up      (lc_link_up),
       .lc_epoch      (lc_epoch),
       .s_axis_tvalid (s_axis_tvalid),
       .s_axis_tready (s_axis_tready),
@@ -66,8 +72,16 @@ module gfl_spray_ingress_formal (
 `ifdef FORMAL
 
   reg started_q;
+  reg flush_last_q;
+  reg reinit_last_q;
+  reg link_up_last_q;
   initial started_q = 1'b0;
-  always @(posedge clk) started_q <= 1'b1;
+  always @(posedge clk) begin
+    started_q      <= 1'b1;
+    flush_last_q   <= lc_flush;
+    reinit_last_q  <= lc_reinit_next;
+    link_up_last_q <= lc_link_up;
+  end
 
   // REFERENCE COUNTS
   // Numbers taken from the client, handed to dispatch and written to the
@@ -127,13 +141,20 @@ module gfl_spray_ingress_formal (
   // Dispatch takes only flits that are waiting, the replay buffer's oldest
   // number moves forward and never past the next number, and it is 0 after
   // rst_n and every flush, as the replay buffer keeps it.
+  // Link control raises lc_reinit_next exactly one cycle ahead of every edge
+  // where lc_flush rises or lc_link_up falls. cfg_link_rst_set is left free,
+  // because it can only take tready down.
   always @* begin
     if (!started_q) begin
       assume (!rst_n);
+      assume (!lc_flush && !lc_reinit_next && !lc_link_up);
     end else begin
       assume (rst_n);
       assume (track == track_last_q);
       assume (cfg_window == window_last_q);
+      assume (!lc_flush || flush_last_q || reinit_last_q);
+      assume (lc_flush || !reinit_last_q);
+      assume (lc_link_up || !link_up_last_q || reinit_last_q);
     end
     assume (new_pop <= 2'd2);
     assume ({2'b00, new_pop} <= new_count);
@@ -170,6 +191,7 @@ module gfl_spray_ingress_formal (
       // the window and the link state gate the client
       assert ({1'b0, taken_q - rb_oldest} <= {1'b0, window_eff});
       if (s_axis_tready) assert (lc_link_up && !lc_flush);
+      if (lc_flush) assert (sp_rb_wr_valid == 2'b00);
     end
   end
 
@@ -192,8 +214,12 @@ module gfl_spray_ingress_formal (
       if (u_ingress.in_valid_q[0]) assert (u_ingress.in_seq_q == buffered_next);
       assert ({8'd0, new_count} == buffered_next - dispatched_q);
       assert (u_ingress.buf_wr_ptr_q - u_ingress.buf_rd_ptr_q == new_count[2:0]);
-      assert (u_ingress.rb_wr_ptr_q + {1'b0, presented} == u_ingress.buf_wr_ptr_q);
-      assert (stored_q + {{(GFL_SEQ_W - 2) {1'b0}}, presented} == buffered_next);
+      // The write is dropped at the edge where a flush starts, and the flush
+      // then clears both pointers.
+      if (!lc_flush) begin
+        assert (u_ingress.rb_wr_ptr_q + {1'b0, presented} == u_ingress.buf_wr_ptr_q);
+        assert (stored_q + {{(GFL_SEQ_W - 2) {1'b0}}, presented} == buffered_next);
+      end
       if (u_ingress.tready_q) begin
         assert ({1'b0, new_count} + {3'd0, staged} <= 5'd6);
         assert ({1'b0, taken_q - oldest_q} + 13'd2 <= {2'b00, window_eff});
