@@ -3,6 +3,8 @@ module gfl_reseq_formal (
     clk,
     rst_n,
     lc_flush,
+    lc_reinit_next,
+    cfg_link_rst_set,
     lc_link_up,
     wr_valid,
     wr_seq,
@@ -16,6 +18,8 @@ module gfl_reseq_formal (
   input wire clk;
   input wire rst_n;
   input wire lc_flush;
+  input wire lc_reinit_next;
+  input wire cfg_link_rst_set;
   input wire lc_link_up;
   input wire [1:0] wr_valid;
   input wire [2*GFL_SEQ_W-1:0] wr_seq;
@@ -53,6 +57,8 @@ module gfl_reseq_formal (
       .clk             (clk),
       .rst_n           (rst_n),
       .lc_flush        (lc_flush),
+      .lc_reinit_next  (lc_reinit_next),
+      .cfg_link_rst_set(cfg_link_rst_set),
       .lc_link_up      (lc_link_up),
       .ex_rs_wr_valid  (wr_valid),
       .ex_rs_wr_seq    (wr_seq),
@@ -147,25 +153,45 @@ module gfl_reseq_formal (
 
   // Cycles in which the resequencer owes the client progress
   always @(posedge clk) begin
-    if (!rst_n || lc_flush || !lc_link_up || wr_valid != 2'd0 || !m_axis_tready || transfer) begin
+    if (!rst_n || lc_flush || lc_reinit_next || cfg_link_rst_set || !lc_link_up ||
+        wr_valid != 2'd0 || !m_axis_tready || transfer) begin
       idle_q <= {IDLE_W{1'b0}};
     end else if (idle_q != {IDLE_W{1'b1}}) begin
       idle_q <= idle_q + 1'b1;
     end
   end
 
+  reg flush_last_q;
+  reg reinit_last_q;
+  reg rst_set_last_q;
+  reg link_up_last_q;
   initial started_q = 1'b0;
   always @(posedge clk) begin
-    started_q    <= 1'b1;
-    track_last_q <= track;
+    started_q      <= 1'b1;
+    track_last_q   <= track;
+    flush_last_q   <= lc_flush;
+    reinit_last_q  <= lc_reinit_next;
+    rst_set_last_q <= cfg_link_rst_set;
+    link_up_last_q <= lc_link_up;
   end
 
   // INPUTS
   // rst_n is applied once at the start, and the extractor never writes one
-  // bank from both ports in a cycle.
+  // bank from both ports in a cycle. As link control drives them,
+  // lc_reinit_next is high exactly one cycle ahead of every edge where
+  // lc_flush rises or lc_link_up falls, and follows cfg_link_rst_set unless
+  // a flush is already on its way.
   always @* begin
-    if (!started_q) assume (!rst_n);
-    else assume (rst_n);
+    if (!started_q) begin
+      assume (!rst_n);
+      assume (!lc_flush && !lc_reinit_next && !lc_link_up);
+    end else begin
+      assume (rst_n);
+      assume (!lc_flush || flush_last_q || reinit_last_q);
+      assume (lc_flush || !reinit_last_q);
+      assume (lc_link_up || !link_up_last_q || reinit_last_q);
+      assume (lc_reinit_next || lc_flush || !rst_set_last_q);
+    end
     if (started_q) assume (track == track_last_q);
     if (wr_valid == 2'b11) assume (seq[0][GFL_BANK_W-1:0] != seq[1][GFL_BANK_W-1:0]);
   end
@@ -220,7 +246,6 @@ module gfl_reseq_formal (
       assert (!beat_live || u_reseq.out_last_q == u_reseq.out_next_q - 1'b1);
       assert (!beat_live || u_reseq.out_user_q == 2'b01 || u_reseq.out_user_q == 2'b11);
       assert (stale_q == (u_reseq.out_valid_q && u_reseq.out_stale_q));
-      assert (!u_reseq.out_valid_q || !u_reseq.out_shown_q || m_axis_tvalid || !lc_flush);
       for (slot = 0; slot < SPACE; slot = slot + 1) begin
         if (slot[SEQ_W-1:0] - next_q < rs_expected - next_q) begin
           assert (held_q[slot]);
@@ -284,16 +309,21 @@ module gfl_reseq_formal (
 
 `endif
 
-  // held port beat
+  // held port beat, and no beat rises during a flush
+  reg was_valid_q;
   reg was_waiting_q;
   reg [GFL_CLIENT_W-1:0] was_data_q;
   reg [GFL_SLOTS-1:0] was_user_q;
   always @(posedge clk) begin
+    was_valid_q   <= rst_n && m_axis_tvalid;
     was_waiting_q <= rst_n && m_axis_tvalid && !m_axis_tready;
     was_data_q    <= m_axis_tdata;
     was_user_q    <= m_axis_tuser;
     if (started_q && rst_n && was_waiting_q) begin
       assert (m_axis_tvalid && m_axis_tdata == was_data_q && m_axis_tuser == was_user_q);
+    end
+    if (started_q && rst_n && lc_flush) begin
+      assert (was_valid_q || !m_axis_tvalid);
     end
   end
 

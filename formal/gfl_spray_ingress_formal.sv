@@ -47,26 +47,26 @@ module gfl_spray_ingress_formal (
   wire [1:0] sp_ev_tx_flits;
 
   gfl_spray_ingress u_ingress (
-      .clk           (clk),
-      .rst_n         (rst_n),
+      .clk             (clk),
+      .rst_n           (rst_n),
       .lc_flush        (lc_flush),
       .lc_reinit_next  (lc_reinit_next),
       .cfg_link_rst_set(cfg_link_rst_set),
       .lc_link_up      (lc_link_up),
-      .lc_epoch      (lc_epoch),
-      .s_axis_tvalid (s_axis_tvalid),
-      .s_axis_tready (s_axis_tready),
-      .s_axis_tdata  (s_axis_tdata),
-      .s_axis_tuser  (s_axis_tuser),
-      .cfg_window    (cfg_window),
-      .rb_oldest     (rb_oldest),
-      .sp_rb_wr_valid(sp_rb_wr_valid),
-      .sp_rb_wr_seq  (sp_rb_wr_seq),
-      .sp_rb_wr_flit (sp_rb_wr_flit),
-      .new_count     (new_count),
-      .new_flit      (new_flit),
-      .new_pop       (new_pop),
-      .sp_ev_tx_flits(sp_ev_tx_flits)
+      .lc_epoch        (lc_epoch),
+      .s_axis_tvalid   (s_axis_tvalid),
+      .s_axis_tready   (s_axis_tready),
+      .s_axis_tdata    (s_axis_tdata),
+      .s_axis_tuser    (s_axis_tuser),
+      .cfg_window      (cfg_window),
+      .rb_oldest       (rb_oldest),
+      .sp_rb_wr_valid  (sp_rb_wr_valid),
+      .sp_rb_wr_seq    (sp_rb_wr_seq),
+      .sp_rb_wr_flit   (sp_rb_wr_flit),
+      .new_count       (new_count),
+      .new_flit        (new_flit),
+      .new_pop         (new_pop),
+      .sp_ev_tx_flits  (sp_ev_tx_flits)
   );
 
 `ifdef FORMAL
@@ -167,7 +167,8 @@ module gfl_spray_ingress_formal (
       // no overflow, the waiting flits in number order
       assert (new_count <= DEPTH);
       if (new_count != 4'd0) assert (seq_of(new_flit[0+:GFL_FLIT_W]) == dispatched_q);
-      if (new_count >= 4'd2) assert (seq_of(new_flit[GFL_FLIT_W+:GFL_FLIT_W]) == dispatched_q + SEQ_ONE);
+      if (new_count >= 4'd2)
+        assert (seq_of(new_flit[GFL_FLIT_W+:GFL_FLIT_W]) == dispatched_q + SEQ_ONE);
 
       // replay buffer writes in number order, port 0 first
       if (sp_rb_wr_valid[1]) assert (sp_rb_wr_valid[0]);
@@ -226,15 +227,17 @@ module gfl_spray_ingress_formal (
       end
       for (position = 0; position < 8; position = position + 1) begin
         if (position < new_count) begin
-          assert (seq_of(entry_of(u_ingress.buf_rd_ptr_q + position[2:0])) ==
-              dispatched_q + position[GFL_SEQ_W-1:0]);
+          assert (seq_of(
+              entry_of(u_ingress.buf_rd_ptr_q + position[2:0])
+          ) == dispatched_q + position[GFL_SEQ_W-1:0]);
           if (track_seen_q && dispatched_q + position[GFL_SEQ_W-1:0] == track) begin
             assert (tag_of(entry_of(u_ingress.buf_rd_ptr_q + position[2:0])) == track_tag_q);
           end
         end
         if (position < presented) begin
-          assert (seq_of(entry_of(u_ingress.rb_wr_ptr_q + position[2:0])) ==
-              stored_q + position[GFL_SEQ_W-1:0]);
+          assert (seq_of(
+              entry_of(u_ingress.rb_wr_ptr_q + position[2:0])
+          ) == stored_q + position[GFL_SEQ_W-1:0]);
           if (track_seen_q && stored_q + position[GFL_SEQ_W-1:0] == track) begin
             assert (tag_of(entry_of(u_ingress.rb_wr_ptr_q + position[2:0])) == track_tag_q);
           end

@@ -3,6 +3,8 @@ module gfl_reseq_formal_checker (
     input logic clk,
     input logic rst_n,
     input logic lc_flush,
+    input logic lc_reinit_next,
+    input logic cfg_link_rst_set,
     input logic lc_link_up,
     input logic [1:0] ex_rs_wr_valid,
     input logic [23:0] ex_rs_wr_seq,
@@ -101,7 +103,8 @@ module gfl_reseq_formal_checker (
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       idle_q <= '0;
-    end else if (lc_flush || !lc_link_up || ex_rs_wr_valid != 2'd0 || !m_axis_tready || transfer) begin
+    end else if (lc_flush || lc_reinit_next || cfg_link_rst_set || !lc_link_up ||
+                 ex_rs_wr_valid != 2'd0 || !m_axis_tready || transfer) begin
       idle_q <= '0;
     end else if (idle_q != '1) begin
       idle_q <= idle_q + 4'd1;
@@ -129,6 +132,9 @@ module gfl_reseq_formal_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axis_tvalid && !m_axis_tready |=>
       m_axis_tvalid && $stable(m_axis_tdata) && $stable(m_axis_tuser));
+
+  a_formal_flush_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(m_axis_tvalid) |-> !lc_flush);
 
   // NOTHING TAKEN IS LOST
   a_formal_progress :

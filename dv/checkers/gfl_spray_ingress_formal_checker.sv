@@ -88,11 +88,16 @@ module gfl_spray_ingress_formal_checker (
       sp_rb_wr_valid[1] |-> sp_rb_wr_seq[23:12] == stored_q + 12'd1 &&
       sp_rb_wr_flit[1024+PAYLOAD_LSB+:PAYLOAD_W] == payload_q[stored_q+12'd1]);
 
+  a_formal_flush_store :
+  assert property (@(posedge clk) disable iff (!rst_n) lc_flush |-> sp_rb_wr_valid == 2'b00);
+
   // CLIENT GATE
   // Taken at acceptance, because the window register can be rewritten at run time
   a_formal_window :
   assert property (@(posedge clk) disable iff (!rst_n)
-      accept |-> {1'b0, taken_q - rb_oldest} + 13'd2 <= {2'b00, $past(window_eff)});
+      accept |-> {1'b0, taken_q - rb_oldest} + 13'd2 <= {2'b00, $past(
+      window_eff
+  )});
 
   a_formal_ready :
   assert property (@(posedge clk) disable iff (!rst_n) s_axis_tready |-> lc_link_up && !lc_flush);
