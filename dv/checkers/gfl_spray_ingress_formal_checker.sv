@@ -95,9 +95,7 @@ module gfl_spray_ingress_formal_checker (
   // Taken at acceptance, because the window register can be rewritten at run time
   a_formal_window :
   assert property (@(posedge clk) disable iff (!rst_n)
-      accept |-> {1'b0, taken_q - rb_oldest} + 13'd2 <= {2'b00, $past(
-      window_eff
-  )});
+      accept |-> {1'b0, taken_q - rb_oldest} + 13'd2 <= {2'b00, $past(window_eff)});
 
   a_formal_ready :
   assert property (@(posedge clk) disable iff (!rst_n) s_axis_tready |-> lc_link_up && !lc_flush);
