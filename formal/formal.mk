@@ -8,7 +8,8 @@ FORMAL_PROOFS := \
 	link_ctrl \
 	spray_lane \
 	spray_ingress \
-	rs_dec
+	rs_dec \
+	replay
 
 .PHONY: formal
 

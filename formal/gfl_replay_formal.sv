@@ -267,8 +267,10 @@ module gfl_replay_formal (
       for (entry = 0; entry < OUT_DEPTH; entry = entry + 1) begin
         position = entry[1:0] - out_head;
         if ({1'b0, position} < out_full) begin
-          assert (flit_ok(u_replay.out_flit_q[entry*GFL_FLIT_W+:GFL_FLIT_W],
-                          u_replay.out_seq_q[entry*SEQ_W+:SEQ_W]));
+          assert (flit_ok(
+              u_replay.out_flit_q[entry*GFL_FLIT_W+:GFL_FLIT_W],
+              u_replay.out_seq_q[entry*SEQ_W+:SEQ_W]
+          ));
         end
       end
     end

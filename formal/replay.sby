@@ -3,7 +3,7 @@ mode prove
 depth 4
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL -I . --top gfl_replay_formal gfl_ram_1rw.v gfl_replay_nak_open.v gfl_replay.v gfl_replay_formal.sv
