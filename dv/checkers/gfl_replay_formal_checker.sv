@@ -62,6 +62,43 @@ module gfl_replay_formal_checker (
     end
   end
 
+  // INPUT LIMITS
+  // The harness writes the numbers in order from 0 after every flush, each
+  // within the window of O, and moves N forward over written numbers only.
+  logic [11:0] stored_q;
+  logic [11:0] next_q;
+  wire  [11:0] stored_after = stored_q + 12'(sp_rb_wr_valid[0]) + 12'(sp_rb_wr_valid[1]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stored_q <= '0;
+      next_q   <= '0;
+    end else if (lc_flush) begin
+      stored_q <= '0;
+      next_q   <= '0;
+    end else begin
+      stored_q <= stored_after;
+      next_q   <= sp_next_seq;
+    end
+  end
+
+  a_formal_write_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sp_rb_wr_valid[0] |-> !lc_flush && wr_seq[0] == stored_q &&
+      (!sp_rb_wr_valid[1] || wr_seq[1] == stored_q + 12'd1));
+
+  a_formal_write_pair :
+  assert property (@(posedge clk) disable iff (!rst_n) sp_rb_wr_valid[1] |-> sp_rb_wr_valid[0]);
+
+  a_formal_write_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sp_rb_wr_valid[0] |-> {1'b0, 12'(stored_q - rb_oldest)} + 13'(sp_rb_wr_valid[0]) +
+      13'(sp_rb_wr_valid[1]) <= 13'd1024);
+
+  a_formal_next_seq :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      12'(sp_next_seq - next_q) <= 12'(stored_q - next_q));
+
   // RETIREMENT
   // O moves only to one past a cumulative ack of the last cycle in [O, N-1]
   logic flush_q;
