@@ -136,6 +136,21 @@ module gfl_reseq_formal_checker (
   a_formal_flush_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(m_axis_tvalid) |-> !lc_flush);
 
+  // LINK CONTROL WARNINGS
+  // The harness takes lc_reinit_next to come exactly one cycle ahead of every
+  // rise of lc_flush and fall of lc_link_up, and to follow cfg_link_rst_set.
+  a_formal_flush_warned :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(lc_flush) |-> $past(lc_reinit_next));
+
+  a_formal_warning_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) lc_reinit_next |=> lc_flush);
+
+  a_formal_down_warned :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(lc_link_up) |-> $past(lc_reinit_next));
+
+  a_formal_set_warned :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_link_rst_set |=> lc_reinit_next || lc_flush);
+
   // NOTHING TAKEN IS LOST
   a_formal_progress :
   assert property (@(posedge clk) disable iff (!rst_n)
