@@ -551,7 +551,7 @@ Formal proofs
 
 make formal runs one SymbiYosys proof per .sby file in formal/ and prints a
 line per proof with its result, engine, depth and run time. The run times
-below are from one run on a shared machine, under 4 minutes in all. A proof that fails,
+below are from one run on a shared machine, 2 minutes 47 seconds for all seven. A proof that fails,
 ends undecided, gives no result within 600 s or cannot start because a tool is
 missing fails the target. Each harness in formal/ wraps one unit, limits its
 inputs to what the neighbouring units guarantee and holds its properties under
@@ -579,17 +579,23 @@ the build folder with a few constants reduced, and no other change.
   by stand-ins (formal/gfl_rs_dec_open.v) that keep each stage's control and
   timing as in the RTL and leave its arithmetic open. The clean flag and the
   verdict of each codeword come from parity bits of its beats.
+* The replay buffer proof uses the resequencer's 5-bit numbers and 8-flit
+  window in four banks of two, 8-bit flits and 3-bit timers. The NAK record
+  queue and scan are replaced by a stand-in (formal/gfl_replay_nak_open.v)
+  that passes free inputs through as the candidate, so the proof holds for
+  any number the scan offers in any cycle.
 * The lane queue proof runs at full size.
 
 Data is followed by marking it. Every payload carries its own number (or, in
 the lane queue, the count of earlier writes) in its low bits, and the
-resequencer and new-flit buffer proofs also follow one freely chosen number,
-held constant, whose payload has a free bit. Properties on order and loss are
+resequencer, new-flit buffer and replay buffer proofs also follow one freely
+chosen number, held constant, whose payload has free bits. Properties on order and loss are
 stated on the marks, and a swapped, stale or overwritten flit shows as a wrong
 mark.
 
 Some harnesses add helper invariants that name internal registers (for
-example the resequencer's read stage and output buffer) so that induction
+example the resequencer's read stage and output buffer, or the replay
+buffer's RAM words and output queue) so that induction
 closes. They are proven with the rest but are not part of the checked
 behaviour.
 
@@ -611,7 +617,7 @@ Proofs
        flits wait between E and the client. The duplicate and window-error
        counts follow the Resequencer window table, the delivered ack is the
        last number delivered (4095 after a flush), and a beat on the port is
-       held until taken.
+       held until taken. No beat rises on the port while lc_flush is high.
      - smtbmc (yices), k-induction, k = 10
      - 10 s
    * - reseq_data
@@ -619,7 +625,7 @@ Proofs
        so a duplicate or an out-of-window write never overwrites a stored
        flit.
      - smtbmc (yices), k-induction, k = 10
-     - 41 s
+     - 28 s
    * - link_ctrl
      - UP only after an INIT with a valid echo of the current epoch, taken in
        INIT after the init guard and after the last re-initialization. Each
@@ -632,22 +638,23 @@ Proofs
        least every INIT_PERIOD + 4 cycles. The soft reset bit is assumed to
        rise exactly one cycle after cfg_link_rst_set, as gfl_regs drives it.
      - abc pdr, unbounded
-     - 5 s
+     - 6 s
    * - spray_lane
      - The lane queue count follows a reference queue and never exceeds 2, a
        slot request that finds a flit (one written in the same cycle included)
        gets it two cycles later unless the lane is flushed or stopped, and
        flits leave in the order written.
      - abc pdr, unbounded
-     - 15 s
+     - 13 s
    * - spray_ingress
      - The new-flit buffer never holds more than 8 flits, offers its flits to
        dispatch in number order, writes them to the replay buffer in number
        order with port 0 first, and keeps each client payload with its number.
-       The client is offered tready only while UP and not flushing, and N - O
-       never exceeds the window.
+       The client is offered tready only while UP and not flushing, no replay
+       buffer write is presented while lc_flush is high, and N - O never
+       exceeds the window.
      - smtbmc (bitwuzla), k-induction, k = 4
-     - 42 s
+     - 36 s
    * - rs_dec
      - The codeword queue never holds more than 4 codewords. A correcting
        codeword's first read finds the buffer read idle and no clean
@@ -657,7 +664,18 @@ Proofs
        no later than PAR_SYMS + CW_BEATS + 10 cycles (74 at full size) after
        the last beat in.
      - smtbmc (yices), bounded, depth 28
-     - 93 s
+     - 65 s
+   * - replay
+     - O moves only to one past a peer ack of the previous cycle that lay in
+       [O, N-1], so a flit leaves the buffer only once a cumulative ack covers
+       it, and O is 0 after a flush. Every replay offer carries a flit written
+       for its own number, and for the followed number, while it has been
+       written once since the flush, exactly that flit. Port 1 is offered only
+       with port 0. Every replay buffer read is made outside a flush, finds its
+       slot last written with its own number in this session, and meets no
+       write in its bank in the same cycle.
+     - smtbmc (bitwuzla), k-induction, k = 4
+     - 8 s
 
 The timing convention for the UP guard is read loosely in link_ctrl: a bad
 INIT counts as a trigger only from the cycle after INIT_GUARD cycles of UP, so
@@ -677,7 +695,17 @@ except where noted, are these:
   data_write per cycle, and no write while the queue holds 2 flits,
 * new-flit buffer: dispatch takes no more flits than are waiting, and the
   replay buffer's oldest number moves only forward, never past N, and is 0
-  after a flush (this last rule is not checked in simulation),
+  after a flush (the replay proof shows this for O against sp_next_seq),
+* resequencer and new-flit buffer: lc_reinit_next is high exactly in the cycle
+  before every rise of lc_flush and fall of lc_link_up, and the resequencer
+  also takes it to follow cfg_link_rst_set unless a flush is already on its
+  way. The new-flit buffer proof leaves cfg_link_rst_set free, because it can
+  only take tready down,
+* replay buffer: the numbers are written in order from 0 after every flush,
+  none during a flush, each less than the window (8 at the proof's size,
+  1024 at full size) ahead of O, N moves forward over written numbers only,
+  and port 1 of the replay is taken only with port 0 (this last rule is
+  checked by the sprayer's checker),
 * decoder: no lane soft reset after rst_n, which the bound checker does not
   need.
 
@@ -695,10 +723,19 @@ the scan's five fixed stages no longer fit between two codewords. At full size
 the next verdict comes about 30 cycles after that start, so this is a limit of
 the reduced size and not a fault.
 
-The replay buffer and its output queue are not proven yet. The sprayer's
-write rules for the lane queues and dispatch's rule for the new-flit buffer
-are checked only by the bound checkers in simulation. The replay buffer's
-rule for O, which the new-flit buffer proof assumes, is not checked.
+The replay proof states the data rule for the followed number only while it
+has been written once since the flush. A replay read made before the number
+was written again can still wait in the output queue after that write while
+the sprayer holds its ready low, so a rule against the latest write does not
+hold at the proof's 32 numbers. Every offer is still checked to carry a flit
+of its own number, and every read to find its slot holding that number. The
+replay proof checks no holdoff, ack timeout or NAK record rule, because the
+record scan is left open, and it checks the ack error event nowhere, because
+gfl_replay sets half the sequence space as the constant 2048, which the
+reduced size truncates to 0.
+
+The sprayer's write rules for the lane queues and dispatch's rule for the
+new-flit buffer are checked only by the bound checkers in simulation.
 
 Measured targets
 ----------------
