@@ -4,7 +4,7 @@ build=$1
 shift
 timeout_s=${FORMAL_TIMEOUT:-600}
 
-for tool in sby yosys yosys-abc yosys-smtbmc yices-smt2 python3; do
+for tool in sby yosys yosys-abc yosys-smtbmc yices-smt2 bitwuzla python3; do
   if ! command -v "$tool" >/dev/null 2>&1; then
     echo "formal: FAIL, $tool is not on PATH"
     exit 1

@@ -69,8 +69,8 @@ make lint elab mutants test formal coverage
 | synth | Yosys and OpenSTA on ASAP7 at 360 MHz, unit by unit (outside CI) |
 | pnr | the OpenROAD flow to detailed routing for the units in PNR_UNITS (outside CI) |
 
-Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with yices
-and ABC (for `make formal`), Python 3 with galois, zlib, rumur (for
+Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with yices,
+bitwuzla and ABC (for `make formal`), Python 3 with galois, zlib, rumur (for
 `make model`), the OpenROAD flow (for `make synth` and `make pnr`) and Icarus
 Verilog (for `make gls`).
 
