@@ -3,6 +3,8 @@ module gfl_spray_ingress_formal (
     clk,
     rst_n,
     lc_flush,
+    lc_reinit_next,
+    cfg_link_rst_set,
     lc_link_up,
     lc_epoch,
     s_axis_tvalid,
@@ -24,6 +26,8 @@ module gfl_spray_ingress_formal (
   input wire clk;
   input wire rst_n;
   input wire lc_flush;
+  input wire lc_reinit_next;
+  input wire cfg_link_rst_set;
   input wire lc_link_up;
   input wire [GFL_EPOCH_W-1:0] lc_epoch;
   input wire s_axis_tvalid;
@@ -43,31 +47,41 @@ module gfl_spray_ingress_formal (
   wire [1:0] sp_ev_tx_flits;
 
   gfl_spray_ingress u_ingress (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .lc_flush      (lc_flush),
-      .lc_link_up    (lc_link_up),
-      .lc_epoch      (lc_epoch),
-      .s_axis_tvalid (s_axis_tvalid),
-      .s_axis_tready (s_axis_tready),
-      .s_axis_tdata  (s_axis_tdata),
-      .s_axis_tuser  (s_axis_tuser),
-      .cfg_window    (cfg_window),
-      .rb_oldest     (rb_oldest),
-      .sp_rb_wr_valid(sp_rb_wr_valid),
-      .sp_rb_wr_seq  (sp_rb_wr_seq),
-      .sp_rb_wr_flit (sp_rb_wr_flit),
-      .new_count     (new_count),
-      .new_flit      (new_flit),
-      .new_pop       (new_pop),
-      .sp_ev_tx_flits(sp_ev_tx_flits)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .lc_flush        (lc_flush),
+      .lc_reinit_next  (lc_reinit_next),
+      .cfg_link_rst_set(cfg_link_rst_set),
+      .lc_link_up      (lc_link_up),
+      .lc_epoch        (lc_epoch),
+      .s_axis_tvalid   (s_axis_tvalid),
+      .s_axis_tready   (s_axis_tready),
+      .s_axis_tdata    (s_axis_tdata),
+      .s_axis_tuser    (s_axis_tuser),
+      .cfg_window      (cfg_window),
+      .rb_oldest       (rb_oldest),
+      .sp_rb_wr_valid  (sp_rb_wr_valid),
+      .sp_rb_wr_seq    (sp_rb_wr_seq),
+      .sp_rb_wr_flit   (sp_rb_wr_flit),
+      .new_count       (new_count),
+      .new_flit        (new_flit),
+      .new_pop         (new_pop),
+      .sp_ev_tx_flits  (sp_ev_tx_flits)
   );
 
 `ifdef FORMAL
 
   reg started_q;
+  reg flush_last_q;
+  reg reinit_last_q;
+  reg link_up_last_q;
   initial started_q = 1'b0;
-  always @(posedge clk) started_q <= 1'b1;
+  always @(posedge clk) begin
+    started_q      <= 1'b1;
+    flush_last_q   <= lc_flush;
+    reinit_last_q  <= lc_reinit_next;
+    link_up_last_q <= lc_link_up;
+  end
 
   // REFERENCE COUNTS
   // Numbers taken from the client, handed to dispatch and written to the
@@ -127,13 +141,20 @@ module gfl_spray_ingress_formal (
   // Dispatch takes only flits that are waiting, the replay buffer's oldest
   // number moves forward and never past the next number, and it is 0 after
   // rst_n and every flush, as the replay buffer keeps it.
+  // Link control raises lc_reinit_next exactly one cycle ahead of every edge
+  // where lc_flush rises or lc_link_up falls. cfg_link_rst_set is left free,
+  // because it can only take tready down.
   always @* begin
     if (!started_q) begin
       assume (!rst_n);
+      assume (!lc_flush && !lc_reinit_next && !lc_link_up);
     end else begin
       assume (rst_n);
       assume (track == track_last_q);
       assume (cfg_window == window_last_q);
+      assume (!lc_flush || flush_last_q || reinit_last_q);
+      assume (lc_flush || !reinit_last_q);
+      assume (lc_link_up || !link_up_last_q || reinit_last_q);
     end
     assume (new_pop <= 2'd2);
     assume ({2'b00, new_pop} <= new_count);
@@ -146,7 +167,8 @@ module gfl_spray_ingress_formal (
       // no overflow, the waiting flits in number order
       assert (new_count <= DEPTH);
       if (new_count != 4'd0) assert (seq_of(new_flit[0+:GFL_FLIT_W]) == dispatched_q);
-      if (new_count >= 4'd2) assert (seq_of(new_flit[GFL_FLIT_W+:GFL_FLIT_W]) == dispatched_q + SEQ_ONE);
+      if (new_count >= 4'd2)
+        assert (seq_of(new_flit[GFL_FLIT_W+:GFL_FLIT_W]) == dispatched_q + SEQ_ONE);
 
       // replay buffer writes in number order, port 0 first
       if (sp_rb_wr_valid[1]) assert (sp_rb_wr_valid[0]);
@@ -170,6 +192,7 @@ module gfl_spray_ingress_formal (
       // the window and the link state gate the client
       assert ({1'b0, taken_q - rb_oldest} <= {1'b0, window_eff});
       if (s_axis_tready) assert (lc_link_up && !lc_flush);
+      if (lc_flush) assert (sp_rb_wr_valid == 2'b00);
     end
   end
 
@@ -192,23 +215,29 @@ module gfl_spray_ingress_formal (
       if (u_ingress.in_valid_q[0]) assert (u_ingress.in_seq_q == buffered_next);
       assert ({8'd0, new_count} == buffered_next - dispatched_q);
       assert (u_ingress.buf_wr_ptr_q - u_ingress.buf_rd_ptr_q == new_count[2:0]);
-      assert (u_ingress.rb_wr_ptr_q + {1'b0, presented} == u_ingress.buf_wr_ptr_q);
-      assert (stored_q + {{(GFL_SEQ_W - 2) {1'b0}}, presented} == buffered_next);
+      // The write is dropped at the edge where a flush starts, and the flush
+      // then clears both pointers.
+      if (!lc_flush) begin
+        assert (u_ingress.rb_wr_ptr_q + {1'b0, presented} == u_ingress.buf_wr_ptr_q);
+        assert (stored_q + {{(GFL_SEQ_W - 2) {1'b0}}, presented} == buffered_next);
+      end
       if (u_ingress.tready_q) begin
         assert ({1'b0, new_count} + {3'd0, staged} <= 5'd6);
         assert ({1'b0, taken_q - oldest_q} + 13'd2 <= {2'b00, window_eff});
       end
       for (position = 0; position < 8; position = position + 1) begin
         if (position < new_count) begin
-          assert (seq_of(entry_of(u_ingress.buf_rd_ptr_q + position[2:0])) ==
-              dispatched_q + position[GFL_SEQ_W-1:0]);
+          assert (seq_of(
+              entry_of(u_ingress.buf_rd_ptr_q + position[2:0])
+          ) == dispatched_q + position[GFL_SEQ_W-1:0]);
           if (track_seen_q && dispatched_q + position[GFL_SEQ_W-1:0] == track) begin
             assert (tag_of(entry_of(u_ingress.buf_rd_ptr_q + position[2:0])) == track_tag_q);
           end
         end
         if (position < presented) begin
-          assert (seq_of(entry_of(u_ingress.rb_wr_ptr_q + position[2:0])) ==
-              stored_q + position[GFL_SEQ_W-1:0]);
+          assert (seq_of(
+              entry_of(u_ingress.rb_wr_ptr_q + position[2:0])
+          ) == stored_q + position[GFL_SEQ_W-1:0]);
           if (track_seen_q && stored_q + position[GFL_SEQ_W-1:0] == track) begin
             assert (tag_of(entry_of(u_ingress.rb_wr_ptr_q + position[2:0])) == track_tag_q);
           end

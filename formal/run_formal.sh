@@ -4,14 +4,14 @@ build=$1
 shift
 timeout_s=${FORMAL_TIMEOUT:-600}
 
-for tool in sby yosys yosys-abc yosys-smtbmc yices-smt2 python3; do
+for tool in sby yosys yosys-abc yosys-smtbmc yices-smt2 bitwuzla python3; do
   if ! command -v "$tool" >/dev/null 2>&1; then
     echo "formal: FAIL, $tool is not on PATH"
     exit 1
   fi
 done
 
-for profile in small narrow decoder; do
+for profile in small narrow decoder replay_narrow; do
   mkdir -p "$build/$profile"
   python3 formal/small_defs.py $profile rtl/include/gfl_defs.vh "$build/$profile/gfl_defs.vh" || exit 1
 done

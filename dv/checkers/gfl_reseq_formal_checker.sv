@@ -3,6 +3,8 @@ module gfl_reseq_formal_checker (
     input logic clk,
     input logic rst_n,
     input logic lc_flush,
+    input logic lc_reinit_next,
+    input logic cfg_link_rst_set,
     input logic lc_link_up,
     input logic [1:0] ex_rs_wr_valid,
     input logic [23:0] ex_rs_wr_seq,
@@ -101,7 +103,8 @@ module gfl_reseq_formal_checker (
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       idle_q <= '0;
-    end else if (lc_flush || !lc_link_up || ex_rs_wr_valid != 2'd0 || !m_axis_tready || transfer) begin
+    end else if (lc_flush || lc_reinit_next || cfg_link_rst_set || !lc_link_up ||
+                 ex_rs_wr_valid != 2'd0 || !m_axis_tready || transfer) begin
       idle_q <= '0;
     end else if (idle_q != '1) begin
       idle_q <= idle_q + 4'd1;
@@ -129,6 +132,24 @@ module gfl_reseq_formal_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axis_tvalid && !m_axis_tready |=>
       m_axis_tvalid && $stable(m_axis_tdata) && $stable(m_axis_tuser));
+
+  a_formal_flush_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(m_axis_tvalid) |-> !lc_flush);
+
+  // LINK CONTROL WARNINGS
+  // The harness takes lc_reinit_next to come exactly one cycle ahead of every
+  // rise of lc_flush and fall of lc_link_up, and to follow cfg_link_rst_set.
+  a_formal_flush_warned :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(lc_flush) |-> $past(lc_reinit_next));
+
+  a_formal_warning_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) lc_reinit_next |=> lc_flush);
+
+  a_formal_down_warned :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(lc_link_up) |-> $past(lc_reinit_next));
+
+  a_formal_set_warned :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_link_rst_set |=> lc_reinit_next || lc_flush);
 
   // NOTHING TAKEN IS LOST
   a_formal_progress :
