@@ -229,9 +229,9 @@ own N and rb_oldest give N - O + 2 <= W.
 rb_rp_valid[i], sp_rb_rp_ready[i], rb_rp_seq and rb_rp_flit offer replays in
 order, port 0 first. Port 1 is valid only with port 0, and gfl_spray never
 takes port 1 without port 0. gfl_spray works out sp_rb_rp_ready a cycle ahead
-from the lanes that will have room for a replay after the edge, so
-sp_rb_rp_ready[0] is high exactly when one such lane is free and
-sp_rb_rp_ready[1] when two are. A replay offer, once made, stays until taken or
+from the lanes that will have room for a replay after the edge and that the
+slot alternation rule lets take the offer's bank (RX lane assembly and
+queues, Slot alternation), so a lane is there for every offer taken. A replay offer, once made, stays until taken or
 until a flush. The flit is returned exactly as written, and the slot stage sets
 the replay flag.
 
@@ -554,19 +554,80 @@ We size the queue from the merge's worst case:
   still hold their flit when their next one is written six cycles after the
   first. The second entry covers this.
 
-The depth is therefore 2 flits per lane. A cycle model of the merge
+The depth is therefore 2 flits per lane, as long as no kind of flit that
+cannot pair fills the lanes for long. A cycle model of the merge
 (scripts/rx_queue_model.py, with slot-first order, the pairing rules above and
 codewords back to back on every lane) gives 2 entries for up to four
-consecutive slot rounds in which every lane holds a flit that cannot pair, and
-for any amount of DATA of one bank on up to six lanes. Longer runs on seven or
-eight lanes need more, 3 entries for five rounds and 6 for seven, and have no
-bound. Eight lanes deliver up to 40 flits in 34 cycles, while the resequencer
-takes one write per bank and cycle, and slot-first order makes a lane whose
-head is an old slot 4 wait behind the slot 0 flits of the other lanes. Such
-traffic needs DATA of one bank on nearly every lane for more than four slots in
-a row, which only a long replay run of numbers lost on one lane can produce. It
-is a limit of the merge and the resequencer banks together, and a deeper queue
-would only delay the overflow.
+consecutive slot rounds in which every lane holds a flit that cannot pair, 3
+for five rounds and 6 for seven. DATA of one bank on seven or eight lanes has
+no bound at all, because eight lanes deliver up to 40 flits in 34 cycles while
+the resequencer takes one write per bank and cycle. A deeper queue would only
+delay the overflow. Two kinds of traffic produce such runs:
+
+* INIT at a short INIT_PERIOD. At 8 cycles nearly every slot of every lane
+  carries INIT, and the merge passes one INIT per cycle. Lane skew makes it
+  worse, because slot-first order then holds a lane whose head is an old slot
+  4 behind the slot 0 INITs of the other lanes (top_cover_init_reorder).
+* Replays of numbers lost on one lane. With eight lanes the round robin puts
+  numbers 8 apart on one lane, so they all lie in one bank, and both copies of
+  each replay share that bank too. New DATA on seven lanes behaves the same
+  way under skew, since each lane's bank then steps by 3 from slot to slot and
+  the right skews line every lane up on one bank.
+
+Slot alternation
+^^^^^^^^^^^^^^^^
+
+We close both at the sprayer with one rule, which the interface specification
+states under Transmit: a lane never sends two flits of one kind in consecutive
+slots. The kinds are DATA of each bank (seq[1:0]), NAK and INIT, which are the
+classes the merge cannot pair. NULL and STATUS pair with everything and break
+a run.
+
+The rule bounds the queues for any lane skew:
+
+* Each lane delivers a flit of one kind at most every other slot. Two slots
+  span at least 12 beats (flits end at beats 6, 12, 19, 25, 31 and 40), so
+  eight lanes deliver at most 8 flits of one kind in 12 cycles, 0.67 per cycle
+  against the one per cycle that the merge passes.
+* A lane whose head cannot pair with the merge's first pick has a flit of
+  another kind behind it, so no lane is held for two slot rounds by one kind.
+* The rule is about each lane's own slot order, and skew only shifts a lane
+  against the others.
+
+The model checks the rule on seven and eight lanes with random kind sequences
+that obey it, lane skews of 0 to 110 beats (the decoder buffer and the
+aligner) and random gaps between codewords, 2,000 cases in all, and with a
+local search from 100 starting points that moves one lane's skew or one
+flit's kind at a time toward a deeper queue. No case needs more than 2
+entries, and two kinds alternating on all eight lanes in step need 2 as well.
+The depth stays at 2 flits per lane, and a_no_overflow in the extractor's
+bound checker states it. gfl_spray_checker asserts the rule on every lane
+queue write and the replay ready that goes with it.
+
+The sprayer keeps the rule as follows.
+
+* Every gfl_spray_lane keeps the kind of its tail, which is the last flit
+  written into its queue, or the last flit sent while the queue is empty. A
+  NULL slot, a STATUS, a lane stop and a flush clear it.
+* Dispatch leaves out every lane whose tail is DATA of a flit's bank when it
+  picks the lanes for that flit, for replays and new flits alike. A new flit
+  that no lane with room may take waits, and the flit after it waits behind
+  it, so new DATA stays in sequence order.
+* gfl_spray_ctrl writes a NAK or an INIT only into a lane whose tail is of
+  another kind. A lane blocked this way is not held for the control flit, so
+  DATA or STATUS goes first or a NULL slot clears the tail, which takes at
+  most one slot of the lane.
+* Replay ready is still worked out a cycle ahead. Port 0 is ready when a lane
+  with room will admit the bank of the next offer, port 1 when, in addition,
+  two such lanes will admit the bank of port 1's offer. The next offer is the
+  present one when it is not taken in this cycle. Otherwise it is not known
+  yet, and ready then asks this of every bank, so after a taken offer the
+  next one can wait a cycle.
+
+With eight lanes the round robin would put numbers 8 apart, and with them one
+bank, on every lane. The rule moves each new flit to a lane whose tail is
+another bank, and a slot is lost only when a lane's slot is due with an empty
+queue and the next flit may not go on it.
 
 RAMs and buffers
 ~~~~~~~~~~~~~~~~

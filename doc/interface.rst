@@ -490,6 +490,12 @@ as follows.
   noticed the stop still reports the lane locked, and flits placed on the
   restarted lane before it relocks would be lost.
 * INIT and STATUS go on every running lane.
+* A lane never sends two flits of one kind in consecutive slots, where the
+  kinds are DATA of each bank (seq[1:0]), NAK and INIT. A flit that would
+  follow one of its own kind goes to another lane that may take it, or waits
+  until a flit of another kind or a NULL has taken the slot after. This keeps
+  the far RX lane queues within two flits whatever the lane skew
+  (Microarchitecture, Slot alternation).
 
 Adding and removing a lane
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
