@@ -696,8 +696,9 @@ the next verdict comes about 30 cycles after that start, so this is a limit of
 the reduced size and not a fault.
 
 The replay buffer and its output queue are not proven yet. The sprayer's
-write rules for the lane queues and dispatch's rule for the new-flit buffer
-are checked only by the bound checkers in simulation. The replay buffer's
+write rules for the lane queues, slot alternation among them, and dispatch's
+rule for the new-flit buffer are checked only by the bound checkers in
+simulation. The replay buffer's
 rule for O, which the new-flit buffer proof assumes, is not checked.
 
 Measured targets

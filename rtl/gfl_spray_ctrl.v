@@ -21,6 +21,10 @@ module gfl_spray_ctrl #(
     lane_running,
     lane_nak_ok,
     lane_count,
+    lane_tail_nak,
+    lane_tail_nak_next,
+    lane_tail_init,
+    lane_tail_init_next,
     lane_mark,
     write_nak,
     write_init,
@@ -60,6 +64,10 @@ module gfl_spray_ctrl #(
   input wire [NL-1:0] lane_running;
   input wire [NL-1:0] lane_nak_ok;
   input wire [NL*QUEUE_COUNT_W-1:0] lane_count;
+  input wire [NL-1:0] lane_tail_nak;  // lanes whose tail is a NAK
+  input wire [NL-1:0] lane_tail_nak_next;
+  input wire [NL-1:0] lane_tail_init;
+  input wire [NL-1:0] lane_tail_init_next;
   input wire [GFL_SEQ_W-1:0] lane_mark;
   output wire [NL-1:0] write_nak;
   output wire [NL-1:0] write_init;
@@ -113,7 +121,7 @@ module gfl_spray_ctrl #(
   wire [NL-1:0] nak_avoid = nak_written ? write_nak : nak_used_q;
   wire [NL-1:0] nak_other = nak_eligible & ~nak_avoid;
   wire [NL-1:0] nak_pool = (|nak_other) ? nak_other : nak_eligible;
-  wire [NL-1:0] nak_roomy = nak_pool & room;
+  wire [NL-1:0] nak_roomy = nak_pool & room & ~lane_tail_nak;
   wire [NL-1:0] nak_choices = (|nak_roomy) ? nak_roomy : nak_pool;
   wire [NL-1:0] nak_upper = nak_choices & nak_from_q;
   wire [NL-1:0] nak_pick = (|nak_upper) ? (nak_upper & (~nak_upper + 1'b1)) :
@@ -194,16 +202,20 @@ module gfl_spray_ctrl #(
 
   // LANE WRITES
   // One control flit per lane and cycle, NAK first, then INIT, then STATUS.
+  // A NAK or INIT never follows its own kind on a lane, and the lane is not
+  // held for it meanwhile, so other flits or a NULL can break the run.
   wire [NL-1:0] ctrl_room = room & lane_running & {NL{!lc_flush}};
+  wire [NL-1:0] nak_open = nak_lane_q & {NL{nak_pending_q}} & ~lane_tail_nak;
+  wire [NL-1:0] init_open = init_pending_q & ~lane_tail_init;
 
-  assign write_nak = nak_lane_q & nak_eligible & ctrl_room & {NL{nak_pending_q}};
-  assign write_init = init_pending_q & ctrl_room & ~write_nak;
-  assign write_status = status_pending_q & ctrl_room & ~write_nak & ~init_pending_q;
+  assign write_nak = nak_open & nak_eligible & ctrl_room;
+  assign write_init = init_open & ctrl_room & ~write_nak;
+  assign write_status = status_pending_q & ctrl_room & ~write_nak & ~init_open;
 
   // Lanes kept free of data for a waiting control flit
-  assign ctrl_busy = (nak_lane_q & {NL{nak_pending_q}}) | init_pending_q | status_pending_q;
-  assign ctrl_busy_next = (nak_lane_next & {NL{nak_pending_next}}) | init_pending_next |
-      status_pending_next;
+  assign ctrl_busy = nak_open | init_open | status_pending_q;
+  assign ctrl_busy_next = (nak_lane_next & {NL{nak_pending_next}} & ~lane_tail_nak_next) |
+      (init_pending_next & ~lane_tail_init_next) | status_pending_next;
 
   // FLIT BODIES
   // The seq field carries the mark, but the CRC is taken with seq zero

@@ -17,6 +17,8 @@ module gfl_spray_dispatch #(
     lane_count_next,
     ctrl_busy,
     ctrl_busy_next,
+    lane_tail_banks,
+    lane_tail_banks_next,
     new_count,
     new_flit,
     new_pop,
@@ -62,6 +64,8 @@ module gfl_spray_dispatch #(
   input wire [NL*QUEUE_COUNT_W-1:0] lane_count_next;
   input wire [NL-1:0] ctrl_busy;  // lanes held for a waiting control flit
   input wire [NL-1:0] ctrl_busy_next;
+  input wire [NL*GFL_BANKS-1:0] lane_tail_banks;  // lane tail is DATA of the bank
+  input wire [NL*GFL_BANKS-1:0] lane_tail_banks_next;
   input wire [BUF_COUNT_W-1:0] new_count;
   input wire [2*GFL_FLIT_W-1:0] new_flit;
   output wire [1:0] new_pop;
@@ -179,29 +183,60 @@ module gfl_spray_dispatch #(
   wire [NL-1:0] replay_mask = replay_ok_q & free;
   wire [NL-1:0] new_mask = new_ok_q & free;
 
+  // SLOT ALTERNATION
+  // A DATA flit never goes behind DATA of its own bank on a lane, so lanes
+  // are opened per bank from their tails.
+  wire [NL-1:0] open_now[0:GFL_BANKS-1];
+  wire [NL-1:0] open_next[0:GFL_BANKS-1];
+
+  genvar bank;
+  genvar tail_lane;
+  generate
+    for (bank = 0; bank < GFL_BANKS; bank = bank + 1) begin : g_bank
+      for (tail_lane = 0; tail_lane < NL; tail_lane = tail_lane + 1) begin : g_tail
+        assign open_now[bank][tail_lane]  = !lane_tail_banks[tail_lane*GFL_BANKS+bank];
+        assign open_next[bank][tail_lane] = !lane_tail_banks_next[tail_lane*GFL_BANKS+bank];
+      end
+    end
+  endgenerate
+
+  wire [GFL_BANK_W-1:0] replay_bank0 = rb_rp_flit[GFL_HDR_SEQ_LSB+:GFL_BANK_W];
+  wire [GFL_BANK_W-1:0] replay_bank1 = rb_rp_flit[GFL_FLIT_W+GFL_HDR_SEQ_LSB+:GFL_BANK_W];
+  wire [GFL_BANK_W-1:0] new_bank0 = new_flit[GFL_HDR_SEQ_LSB+:GFL_BANK_W];
+  wire [GFL_BANK_W-1:0] new_bank1 = new_flit[GFL_FLIT_W+GFL_HDR_SEQ_LSB+:GFL_BANK_W];
+
+  wire [NL-1:0] replay_open0 = replay_mask & open_now[replay_bank0];
+  wire [NL-1:0] replay_open1 = replay_mask & open_now[replay_bank1];
+  wire [NL-1:0] new_open = new_mask & open_now[new_bank0];
+  wire [NL-1:0] new_open1 = new_mask & open_now[new_bank1];
+
   // CANDIDATE LANES
-  wire [NL-1:0] replay_first = tier_pick(replay_mask, urgent, credit, from_q);
-  wire [NL-1:0] replay_second = tier_pick(replay_mask & ~replay_first, urgent, credit, from_q);
-  wire [NL-1:0] new_first = tier_pick(new_mask, urgent, credit, from_q);
-  wire [NL-1:0] new_second = tier_pick(new_mask & ~new_first, urgent, credit, from_q);
-  wire [NL-1:0] new_after_replay = tier_pick(new_mask & ~replay_first, urgent, credit, from_q);
+  wire [NL-1:0] replay_first = tier_pick(replay_open0, urgent, credit, from_q);
+  wire [NL-1:0] replay_second = tier_pick(replay_open1 & ~replay_first, urgent, credit, from_q);
+  wire [NL-1:0] new_first = tier_pick(new_open, urgent, credit, from_q);
+  wire [NL-1:0] new_second = tier_pick(new_open1 & ~new_first, urgent, credit, from_q);
+  wire [NL-1:0] new_after_replay = tier_pick(new_open & ~replay_first, urgent, credit, from_q);
 
   // REPLAY READY
   // Ready is worked out a cycle ahead from the lanes that will be free for a
-  // replay after this edge, so it leaves from a flop and a lane is sure to
-  // be there when the offer is taken. A flush coming or ending holds it low.
+  // replay after this edge and open for its bank, so it leaves from a flop
+  // and a lane is sure to be there when the offer is taken. An offer not
+  // taken now is offered again, so its bank is known. Any other offer may
+  // have any bank, and every bank then needs its lanes. A flush coming or
+  // ending holds ready low.
   reg [1:0] ready_q;
   wire [NL-1:0] replay_next = replay_ok & running & room_next & ~ctrl_busy_next;
-  wire replay_next_two = |(replay_next & (replay_next - 1'b1));
-  wire ready_allowed = !lc_flush && !lc_reinit_next;
+  wire [GFL_BANKS-1:0] bank_one;  // a free lane open for the bank
+  wire [GFL_BANKS-1:0] bank_two;  // two of them
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ready_q <= 2'b00;
-    end else begin
-      ready_q <= {ready_allowed && replay_next_two, ready_allowed && (|replay_next)};
+  generate
+    for (bank = 0; bank < GFL_BANKS; bank = bank + 1) begin : g_ready
+      wire [NL-1:0] admit = replay_next & open_next[bank];
+
+      assign bank_one[bank] = |admit;
+      assign bank_two[bank] = |(admit & (admit - 1'b1));
     end
-  end
+  endgenerate
 
   // ORDER OF SERVICE
   // Replays go ahead of new flits. Each source stays in order, so port 1 and
@@ -224,6 +259,22 @@ module gfl_spray_dispatch #(
   assign data_select    = second_lane;
   assign sp_rb_rp_ready = {ready1, ready0};
   assign new_pop        = {1'b0, take_new0 || take_new_after} + {1'b0, take_new1};
+
+  // READY REGISTER
+  wire offer_stays = rb_rp_valid[0] && !take_replay0;
+  wire offer_pair_stays = offer_stays && rb_rp_valid[1];
+  wire ready0_next = offer_stays ? bank_one[replay_bank0] : (&bank_one);
+  wire ready1_next = offer_pair_stays ? (bank_one[replay_bank0] && bank_two[replay_bank1]) :
+      (&bank_two);
+  wire ready_allowed = !lc_flush && !lc_reinit_next;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= 2'b00;
+    end else begin
+      ready_q <= {ready_allowed && ready1_next, ready_allowed && ready0_next};
+    end
+  end
 
   // FLIT SELECTION
   wire [GFL_FLIT_W-1:0] new_flit0 = new_flit[0+:GFL_FLIT_W];

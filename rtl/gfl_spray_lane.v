@@ -21,6 +21,12 @@ module gfl_spray_lane (
     second_replay,
     queue_count,
     queue_count_next,
+    tail_banks,
+    tail_banks_next,
+    tail_nak,
+    tail_nak_next,
+    tail_init,
+    tail_init_next,
     enc_slot_req,
     sp_slot_valid,
     sp_slot_flit
@@ -53,6 +59,12 @@ module gfl_spray_lane (
   input wire second_replay;
   output wire [QUEUE_COUNT_W-1:0] queue_count;
   output wire [QUEUE_COUNT_W-1:0] queue_count_next;  // count after this edge
+  output wire [GFL_BANKS-1:0] tail_banks;  // tail is DATA of this bank
+  output wire [GFL_BANKS-1:0] tail_banks_next;  // tail_banks after this edge
+  output wire tail_nak;
+  output wire tail_nak_next;
+  output wire tail_init;
+  output wire tail_init_next;
   input wire enc_slot_req;
   output wire sp_slot_valid;
   output wire [GFL_FLIT_W-1:0] sp_slot_flit;
@@ -112,6 +124,56 @@ module gfl_spray_lane (
 
   assign queue_count = count_q;
   assign queue_count_next = count_next;
+
+  // TAIL KIND
+  // The kind of the flit that the next write will follow on the lane: the
+  // last one written, or the last one sent while the queue is empty. A NULL
+  // slot, a STATUS, a stop and a flush clear it.
+  reg [GFL_BANKS-1:0] tail_banks_q;
+  reg tail_nak_q;
+  reg tail_init_q;
+
+  wire [GFL_BANK_W-1:0] data_bank = data_flit[GFL_HDR_SEQ_LSB+:GFL_BANK_W];
+  wire [GFL_BANKS-1:0] data_bank_hot = {{(GFL_BANKS - 1) {1'b0}}, 1'b1} << data_bank;
+  wire null_slot = enc_slot_req && !pop;
+
+  reg [GFL_BANKS-1:0] tail_banks_d;
+  reg tail_nak_d;
+  reg tail_init_d;
+
+  always @(*) begin
+    tail_banks_d = tail_banks_q;
+    tail_nak_d   = tail_nak_q;
+    tail_init_d  = tail_init_q;
+    if (clear || null_slot) begin
+      tail_banks_d = {GFL_BANKS{1'b0}};
+      tail_nak_d   = 1'b0;
+      tail_init_d  = 1'b0;
+    end else if (write) begin
+      tail_banks_d = ctrl_write ? {GFL_BANKS{1'b0}} : data_bank_hot;
+      tail_nak_d   = write_nak;
+      tail_init_d  = write_init && !write_nak;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_banks_q <= {GFL_BANKS{1'b0}};
+      tail_nak_q   <= 1'b0;
+      tail_init_q  <= 1'b0;
+    end else begin
+      tail_banks_q <= tail_banks_d;
+      tail_nak_q   <= tail_nak_d;
+      tail_init_q  <= tail_init_d;
+    end
+  end
+
+  assign tail_banks = tail_banks_q;
+  assign tail_banks_next = tail_banks_d;
+  assign tail_nak = tail_nak_q;
+  assign tail_nak_next = tail_nak_d;
+  assign tail_init = tail_init_q;
+  assign tail_init_next = tail_init_d;
 
   // SLOT REQUEST STAGE
   reg slot_req_q;

@@ -24,6 +24,7 @@ module gfl_spray_checker #(
     input wire [           11:0] rb_oldest,
     input wire [            1:0] rb_rp_valid,
     input wire [            1:0] sp_rb_rp_ready,
+    input wire [         2047:0] rb_rp_flit,
     input wire                   ex_nak_req_valid,
     input wire                   sp_nak_req_ready,
     input wire [           11:0] ex_nak_req_base,
@@ -232,7 +233,6 @@ module gfl_spray_checker #(
   wire [NL-1:0] replay_lanes = (first_replay ? first_lane : '0) | (second_replay ? second_lane : '0);
   wire [NL-1:0] has_room;
   wire [NL-1:0] replay_free = replay_rule & running_p & has_room & ~ctrl_busy;
-  wire replay_free_two = |(replay_free & (replay_free - 1'b1));
   logic settled_q;  // no flush in this or the last cycle, nor one announced
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -314,15 +314,87 @@ module gfl_spray_checker #(
       (write_nak & nak_first_q) == '0)
   else $error("both NAK copies on lane %b while lanes %b could take one", write_nak, nak_rule);
 
-  // A replay never waits while a lane that may carry it has room, and ready
-  // is never given without such a lane.
+  // SLOT ALTERNATION
+  // Each lane's tail kind is followed here from the queue writes and the
+  // NULL slots: 0 to 3 for DATA of that bank, 4 for NAK, 5 for INIT and 7
+  // for anything that pairs. No write may follow its own kind.
+  localparam logic [2:0] KIND_NAK = 3'd4;
+  localparam logic [2:0] KIND_INIT = 3'd5;
+  localparam logic [2:0] KIND_FREE = 3'd7;
+
+  logic [2:0] tail_q[NL];
+  logic [2:0] written_kind[NL];
+  logic [NL-1:0] replay_open[4];
+  logic [3:0] open_one;
+  logic [3:0] open_two;
+
+  always_comb begin
+    for (int l = 0; l < NL; l++) begin
+      if (write_nak[l]) written_kind[l] = KIND_NAK;
+      else if (write_init[l]) written_kind[l] = KIND_INIT;
+      else if (write_status[l]) written_kind[l] = KIND_FREE;
+      else written_kind[l] = {1'b0, data_select[l] ? second_flit[1:0] : first_flit[1:0]};
+    end
+    for (int b = 0; b < 4; b++) begin
+      for (int l = 0; l < NL; l++) replay_open[b][l] = replay_free[l] && tail_q[l] != 3'(b);
+      open_one[b] = replay_open[b] != '0;
+      open_two[b] = (replay_open[b] & (replay_open[b] - 1'b1)) != '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int l = 0; l < NL; l++) tail_q[l] <= KIND_FREE;
+    end else begin
+      for (int l = 0; l < NL; l++) begin
+        if (lc_flush || !lane_running[l]) tail_q[l] <= KIND_FREE;
+        else if (data_write[l] || ctrl_write[l]) tail_q[l] <= written_kind[l];
+        else if (enc_slot_req[l] && lane_count[2*l+:2] == 2'd0) tail_q[l] <= KIND_FREE;
+      end
+    end
+  end
+
+  for (genvar l = 0; l < NL; l++) begin : g_alternation
+    assert property (@(posedge clk) disable iff (!rst_n || lc_flush)
+        (data_write[l] || ctrl_write[l]) && lane_running[l] && written_kind[l] != KIND_FREE |->
+        written_kind[l] != tail_q[l])
+    else $error("lane %0d written with kind %0d behind its own kind", l, written_kind[l]);
+  end
+
+  // A replay never waits while a lane that may carry it has room and is
+  // open for its bank, and ready is never given without such a lane. An
+  // offer not taken in the last cycle is the same one, so its bank is known.
+  // Otherwise every bank must have its lanes.
+  logic offer_stays_q;
+  logic offer_pair_stays_q;
+  wire [1:0] offer_bank0 = rb_rp_flit[1:0];
+  wire [1:0] offer_bank1 = rb_rp_flit[1025:1024];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_stays_q <= 1'b0;
+      offer_pair_stays_q <= 1'b0;
+    end else begin
+      offer_stays_q <= rb_rp_valid[0] && !sp_rb_rp_ready[0];
+      offer_pair_stays_q <= rb_rp_valid[0] && !sp_rb_rp_ready[0] && rb_rp_valid[1];
+    end
+  end
+
+  wire ready0_rule = offer_stays_q ? open_one[offer_bank0] : (&open_one);
+  wire ready1_rule = offer_pair_stays_q ? (open_one[offer_bank0] && open_two[offer_bank1]) :
+      (&open_two);
+
   assert property (@(posedge clk) disable iff (!rst_n)
-      ##1 settled_q |-> sp_rb_rp_ready[0] == |replay_free)
+      ##1 settled_q |-> sp_rb_rp_ready[0] == ready0_rule)
   else $error("replay ready %b with free replay lanes %b", sp_rb_rp_ready, replay_free);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      ##1 settled_q |-> sp_rb_rp_ready[1] == replay_free_two)
+      ##1 settled_q |-> sp_rb_rp_ready[1] == ready1_rule)
   else $error("replay port 1 ready %b with free replay lanes %b", sp_rb_rp_ready, replay_free);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rb_rp_valid[0] && sp_rb_rp_ready[0] |-> open_one[offer_bank0])
+  else $error("replay ready with no free lane open for bank %0d", offer_bank0);
 
   assert property (@(posedge clk) disable iff (!rst_n)
       sp_rb_rp_ready[0] |-> !lc_flush && (replay_free != '0))
@@ -424,7 +496,7 @@ module gfl_spray_dispatch_checker #(
     input wire                 rst_n,
     input wire                 lc_flush,
     input wire [NUM_LANES-1:0] nrz_q,
-    input wire [NUM_LANES-1:0] new_mask,
+    input wire [NUM_LANES-1:0] new_open,
     input wire [NUM_LANES-1:0] urgent,
     input wire [NUM_LANES-1:0] credit,
     input wire [NUM_LANES-1:0] new_first,
@@ -434,13 +506,14 @@ module gfl_spray_dispatch_checker #(
 );
 
   // The first new flit goes to a lane whose slot is due with an empty queue,
-  // else to a lane with deficit left, when there is one.
+  // else to a lane with deficit left, when there is one among the lanes open
+  // for its bank.
   assert property (@(posedge clk) disable iff (!rst_n || lc_flush)
-      take_new0 && ((new_mask & urgent) != '0) |-> (new_first & urgent) != '0)
+      take_new0 && ((new_open & urgent) != '0) |-> (new_first & urgent) != '0)
   else $error("new flit passed over a lane whose slot is due");
 
   assert property (@(posedge clk) disable iff (!rst_n || lc_flush)
-      take_new0 && ((new_mask & urgent) == '0) && ((new_mask & credit) != '0) |->
+      take_new0 && ((new_open & urgent) == '0) && ((new_open & credit) != '0) |->
       (new_first & credit) != '0)
   else $error("new flit went to a lane without deficit while one had some");
 
