@@ -988,7 +988,11 @@ INIT and STATUS flits
 ~~~~~~~~~~~~~~~~~~~~~
 
 A side in INIT sends an INIT on every running lane on entry and then every
-INIT_PERIOD cycles, with sender-is-UP 0. An UP side sends INIT only as an
+INIT_PERIOD cycles, with sender-is-UP 0. A lane whose INIT has not been
+written into its queue yet keeps only that one, which then carries the newer
+fields, and an INIT never takes the slot right after another INIT on its lane
+(Transmit), so at a short INIT_PERIOD a lane carries INIT in at most every
+other slot. An UP side sends INIT only as an
 answer, with sender-is-UP 1. The echo fields of every INIT carry the stored
 peer epoch and its valid bit.
 
