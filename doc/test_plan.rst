@@ -967,9 +967,14 @@ Of the test plan's cover points and the checkers' cover properties, 282 of
   a candidate is valid, a held candidate, and a NAK record dropped at a full
   queue (in gfl_replay_checker and in gfl_replay_nak_checker).
 
-top_cover_init_reorder fails on an extractor lane queue overflow and leaves
-no data. The point it was written for, an INIT ignored in the UP guard, is
-reached by top_cover_init_skew.
+top_cover_init_reorder no longer overflows a lane queue, since the sprayer
+keeps INIT out of consecutive slots of a lane. It now stops at cycle 107 on
+a_formal_init_period in link control's SVA twin, in the cycle after the test
+lowers INIT_PERIOD from 64 to 8 with the INIT timer already past 12. Run with
++verilator+error+limit+100000 it reports that assertion at cycles 107 and 109
+on both ends and nothing else, and it ends with TEST PASSED. The point it was
+written for, an INIT ignored in the UP guard, is reached by
+top_cover_init_skew.
 
 The branches not hit are the saturation of the aligner's no-beat counter and
 of link control's INIT and STATUS timers (over 2^20 cycles), NOBEAT_TIMEOUT 0

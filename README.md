@@ -168,10 +168,10 @@ have not checked which delays those arcs get at BC.
 
 ## Known issues
 
-- top_cover_init_reorder fails: with INIT_PERIOD 8 and 48 beats of skew on one lane, the RX lane queue of that lane overflows during bring-up (a_no_overflow in the extractor's bound checker). INIT flits cannot pair in the merge, and at that rate every lane delivers one INIT in about every six cycles. INIT_PERIOD 32 passes (top_cover_init_skew).
+- top_cover_init_reorder fails on a_formal_init_period in link control's SVA twin at cycle 107, right after the test lowers INIT_PERIOD from 64 to 8, because the assertion's bound does not allow for an INIT timer that is already past the new period. Its former failure, a lane queue overflow at INIT_PERIOD 8 with 48 beats of skew, is closed by slot alternation, and with the error limit raised the test reports nothing else and passes.
 - top_nak_queue_full fails on the reference model, not on a counter or on delivery. To fill the NAK queue it runs NAK_PERIOD 4 and HOLDOFF_PERIOD 1, outside the specification's holdoff rule, so the far RX NAKs a missing number every few cycles and the TX, with its holdoff expired, replays it again each time. The model merges repeated NAKs for a number into one replay, as holdoff does at specified periods, and reports the later replays as unexplained. Every flit is delivered exactly once and CNT_NAK_DROP counts.
 - Three cover points of the test plan are not hit (dv/coverage/known_misses.txt): an ack and a NAK for the same number in one cycle, a flit dropped for a CRC error (which needs a miscorrected codeword), and the ack timeout's read of O meeting a scanned candidate.
-- The RX lane queues are two flits deep. They hold when the merge can pair flits and for up to four slot rounds in a row in which every lane holds a flit that cannot pair (DATA of one bank, NAK or INIT), but not for longer runs, such as the INIT flood above or DATA of one bank on seven or eight lanes (doc/architecture.rst, RX lane assembly and queues). The bound checker's a_no_overflow reports such a case.
+- The RX lane queues are two flits deep because the sprayer never sends two flits of one kind (DATA of one bank, NAK or INIT) in consecutive slots of a lane (doc/architecture.rst, Slot alternation). That depth comes from a cycle model with random lane skews and kinds and a local search, not from a proof, and DATA of one bank on seven or eight lanes has no directed top-level test.
 - STATUS flits carry no order, so a STATUS overtaken by an older copy on a slower lane can leave FAR_LANES stale until the next STATUS (Design review row 30, no test). This belongs with lane health in the third release.
 - After rst_n of one end with an unchanged epoch, the UP peer takes that end's NULL and STATUS marks (4095) as current until the next INIT re-initializes it, which can count numbers in CNT_LOST and send NAKs for them for up to about one INIT_PERIOD. Found by reasoning, no test.
 - The five counterexamples of the replay pipeline model (Design review rows 31 to 35) are fixed by design and checked by the model and the bound checkers, but rows 31 to 34 have no directed top-level test.
