@@ -568,8 +568,8 @@ delay the overflow. Two kinds of traffic produce such runs:
   carries INIT, and the merge passes one INIT per cycle. Lane skew makes it
   worse, because slot-first order then holds a lane whose head is an old slot
   4 behind the slot 0 INITs of the other lanes (top_cover_init_reorder).
-* Replays of numbers lost on one lane. With eight lanes the round robin puts
-  numbers 8 apart on one lane, so they all lie in one bank, and both copies of
+* Replays of numbers lost on one lane. With eight lanes the plain round robin
+  puts numbers 8 apart on one lane, so they all lie in one bank, and both copies of
   each replay share that bank too. New DATA on seven lanes behaves the same
   way under skew, since each lane's bank then steps by 3 from slot to slot and
   the right skews line every lane up on one bank.
@@ -589,8 +589,8 @@ The rule bounds the queues for any lane skew:
   span at least 12 beats (flits end at beats 6, 12, 19, 25, 31 and 40), so
   eight lanes deliver at most 8 flits of one kind in 12 cycles, 0.67 per cycle
   against the one per cycle that the merge passes.
-* A lane whose head cannot pair with the merge's first pick has a flit of
-  another kind behind it, so no lane is held for two slot rounds by one kind.
+* Behind a flit that cannot pair, a lane holds a flit of another kind or
+  nothing, so one kind never holds a lane for two slot rounds in a row.
 * The rule is about each lane's own slot order, and skew only shifts a lane
   against the others.
 
@@ -615,8 +615,8 @@ The sprayer keeps the rule as follows.
   it, so new DATA stays in sequence order.
 * gfl_spray_ctrl writes a NAK or an INIT only into a lane whose tail is of
   another kind. A lane blocked this way is not held for the control flit, so
-  DATA or STATUS goes first or a NULL slot clears the tail, which takes at
-  most one slot of the lane.
+  DATA or STATUS goes first or a NULL slot clears the tail, and the control
+  flit waits at most one more slot of its lane.
 * Replay ready is still worked out a cycle ahead. Port 0 is ready when a lane
   with room will admit the bank of the next offer, port 1 when, in addition,
   two such lanes will admit the bank of port 1's offer. The next offer is the
@@ -627,7 +627,9 @@ The sprayer keeps the rule as follows.
 With eight lanes the round robin would put numbers 8 apart, and with them one
 bank, on every lane. The rule moves each new flit to a lane whose tail is
 another bank, and a slot is lost only when a lane's slot is due with an empty
-queue and the next flit may not go on it.
+queue and the next flit may not go on it. top_goodput (seed 1) gives 98.79%
+of the error-free goodput with errors at the 1 us loop with the rule in
+place.
 
 RAMs and buffers
 ~~~~~~~~~~~~~~~~
