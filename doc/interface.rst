@@ -490,6 +490,12 @@ as follows.
   noticed the stop still reports the lane locked, and flits placed on the
   restarted lane before it relocks would be lost.
 * INIT and STATUS go on every running lane.
+* A lane never sends two flits of one kind in consecutive slots, where the
+  kinds are DATA of each bank (seq[1:0]), NAK and INIT. A flit that would
+  follow one of its own kind goes to another lane that may take it, or waits
+  until a flit of another kind or a NULL has taken the slot after. This keeps
+  the far RX lane queues within two flits whatever the lane skew
+  (Microarchitecture, Slot alternation).
 
 Adding and removing a lane
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -982,7 +988,11 @@ INIT and STATUS flits
 ~~~~~~~~~~~~~~~~~~~~~
 
 A side in INIT sends an INIT on every running lane on entry and then every
-INIT_PERIOD cycles, with sender-is-UP 0. An UP side sends INIT only as an
+INIT_PERIOD cycles, with sender-is-UP 0. A lane whose INIT has not been
+written into its queue yet keeps only that one, which then carries the newer
+fields, and an INIT never takes the slot right after another INIT on its lane
+(Transmit), so at a short INIT_PERIOD a lane carries INIT in at most every
+other slot. An UP side sends INIT only as an
 answer, with sender-is-UP 1. The echo fields of every INIT carry the stored
 peer epoch and its valid bit.
 
