@@ -677,6 +677,12 @@ Proofs
      - smtbmc (bitwuzla), k-induction, k = 4
      - 8 s
 
+We ran the resequencer and replay proofs once against faults made by hand in
+a copy of the RTL, and each run failed. The resequencer proof fails when a
+client beat may load at the edge where a flush starts. The replay proof fails
+when a read ignores a write to its bank, when an ack one past N - 1 is taken,
+and when a NAK candidate equal to N is read.
+
 The timing convention for the UP guard is read loosely in link_ctrl: a bad
 INIT counts as a trigger only from the cycle after INIT_GUARD cycles of UP, so
 that either reading of the first guarded cycle passes.
