@@ -61,7 +61,7 @@ module gfl_replay (
   localparam [OUT_PTR_W-1:0] PTR_ONE = 2'd1;
   localparam [GFL_SEQ_W-1:0] SEQ_ZERO = {GFL_SEQ_W{1'b0}};
   localparam [GFL_SEQ_W-1:0] SEQ_ONE = {{(GFL_SEQ_W - 1) {1'b0}}, 1'b1};
-  localparam [GFL_SEQ_W-1:0] SEQ_HALF = 12'd2048;
+  localparam [GFL_SEQ_W-1:0] SEQ_HALF = {1'b1, {(GFL_SEQ_W - 1) {1'b0}}};
   localparam [GFL_WINDOW_MAX-1:0] INDEX_NONE = {GFL_WINDOW_MAX{1'b0}};
   localparam [GFL_WINDOW_MAX-1:0] INDEX_ONE = {{(GFL_WINDOW_MAX - 1) {1'b0}}, 1'b1};
   localparam [GFL_TIMER_W:0] TIMER_STEP = {{GFL_TIMER_W{1'b0}}, 1'b1};

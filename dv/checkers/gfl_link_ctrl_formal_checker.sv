@@ -43,6 +43,7 @@ module gfl_link_ctrl_formal_checker (
   logic pending_q;
   logic [COUNT_W-1:0] pending_cycles_q;
   logic [COUNT_W-1:0] since_init_q;
+  logic [19:0] init_period_q;
 
   wire rx_bad = (ex_init_rx_epoch != lc_peer_epoch) || !ex_init_rx_echo_valid ||
       (ex_init_rx_echo_epoch != lc_epoch && ex_init_rx_sender_up);
@@ -69,6 +70,7 @@ module gfl_link_ctrl_formal_checker (
       pending_q        <= 1'b0;
       pending_cycles_q <= '0;
       since_init_q     <= '0;
+      init_period_q    <= '0;
     end else begin
       link_rst_q <= cfg_link_rst;
       wait_q     <= trigger;
@@ -96,7 +98,10 @@ module gfl_link_ctrl_formal_checker (
         pending_cycles_q <= pending_cycles_q + 1'b1;
       end
 
-      if (!in_init || lc_init_send) since_init_q <= '0;
+      // A new INIT_PERIOD restarts the bound, because a timer already past a
+      // lowered period sends at once rather than within the new period.
+      init_period_q <= cfg_init_period;
+      if (!in_init || lc_init_send || cfg_init_period != init_period_q) since_init_q <= '0;
       else if (since_init_q != '1) since_init_q <= since_init_q + 1'b1;
     end
   end
