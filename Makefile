@@ -78,12 +78,15 @@ elab:
 	@scripts/elab_check.sh $(BUILD)/elab/yosys.log
 
 # MUTANTS
-# Deliberate one-line RTL faults from dv/mutants/mutants.tsv, each applied to a
-# copy of the tree. CI runs the share of the units listed here.
+# Deliberate one-line RTL faults from dv/mutants/mutants.tsv. The rows of
+# MUTANT_UNITS are each applied to their own copy of the tree and unit
+# testbench. The rows of MUTANT_SCHEMA_UNITS share one copy and one top-level
+# testbench build, each selected at run time with +mutant=N.
 MUTANT_UNITS ?= gfl_fec_enc gfl_align gfl_rs_dec
+MUTANT_SCHEMA_UNITS ?= gfl_spray gfl_replay gfl_rx_extract gfl_reseq gfl_regs gfl_link_ctrl
 
 mutants:
-	@JOBS=$(JOBS) scripts/run_mutants.sh $(MUTANT_UNITS)
+	@JOBS=$(JOBS) VRUN="$(VRUN)" scripts/run_mutants.sh --schema "$(MUTANT_SCHEMA_UNITS)" $(MUTANT_UNITS)
 
 clean:
 	rm -rf $(BUILD)

@@ -1,14 +1,22 @@
 #!/usr/bin/env bash
-# Runs the mutant table's rows for the given units; every mutant must be killed
-# by its test (a build error is no kill), apart from the waived rows.
+# Runs the mutant table's rows; every mutant must be killed by its test (a
+# build error or a time-out is no kill), apart from the waived rows.
+# Usage: run_mutants.sh [--schema "UNITS"] UNITS...
 set -u
 table=dv/mutants/mutants.tsv
 waived=dv/mutants/waived.tsv
 work=$(realpath -m "${BUILD:-build}")/mutants
 jobs=${JOBS:-2}
+schema_units=
+if [ "${1:-}" = --schema ]; then
+  schema_units=$2
+  shift 2
+fi
+copy_units="$*"
 mkdir -p "$work"
-rm -f "$work"/*.result
+rm -f "$work"/*.result "$work"/schema.check
 
+# ONE COPY PER ROW
 run_one() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
   local copy="$work/$id"
@@ -43,26 +51,109 @@ PY
 export -f run_one
 export work
 
-units=" $* "
+units=" $copy_units "
 tail -n +3 "$table" | while IFS=$'\t' read -r id unit file line kind old new test; do
   case "$units" in *" $unit "*) printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test" ;; esac
-done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _
+done | xargs -0 -r -n 6 -P "$jobs" bash -c 'run_one "$@"' _
+
+# SCHEMA
+# The rows of the schema units go into one copy of the tree, each behind a
+# run-time selector (+mutant=N), so one testbench build serves them all.
+# MUTANT_BUILDER, when set, builds that testbench in place of make, called as
+# "MUTANT_BUILDER BUILD_DIR MAKE_ARGS" from the copy's root, for machines
+# that ration top-level builds.
+run_schema() {
+  local id=$1 number=$2 test=$3
+  local log="$work/$id.log"
+  local start result
+  start=$(date +%s)
+  timeout "$limit" "$schema/build/tb/Vtb_top" $VRUN +test="$test" +seed=1 +mutant="$number" >"$log" 2>&1
+  local rc=$?
+  if [ "$rc" -eq 124 ]; then
+    result=TIMEOUT
+  elif [ "$rc" -eq 0 ] && grep -q "^TEST PASSED" "$log" && ! grep -q -E "^(TEST FAILED|%Error|%Fatal|.*Assertion failed)" "$log"; then
+    result=PASS
+  else
+    result=FAIL
+  fi
+  if [ "$id" = schema ]; then
+    echo "$result" >"$work/schema.check"
+    echo "schema check: $test with mutant 0 $result ($(($(date +%s) - start)) s)"
+    return
+  fi
+  case "$result" in
+    FAIL) echo KILLED >"$work/$id.result" ;;
+    *) echo "SURVIVED($result)" >"$work/$id.result" ;;
+  esac
+  echo "$id $(cat "$work/$id.result") by $test ($(($(date +%s) - start)) s)"
+}
+export -f run_schema
+
+if [ -n "$schema_units" ]; then
+  schema=$work/schema
+  limit=${MUTANT_TIMEOUT:-1800}
+  check_test=${MUTANT_CHECK_TEST:-top_traffic_pam4x8}
+  export schema limit VRUN="${VRUN:-+verilator+rand+reset+2}"
+  rm -rf "$schema"
+  mkdir -p "$schema/tree"
+  git ls-files -z | xargs -0 cp --parents -t "$schema/tree"
+
+  # shellcheck disable=SC2086
+  if ! python3 scripts/mutant_schema.py --table "$table" --copy "$schema/tree" $schema_units >"$work/schema.rows"; then
+    echo "schema: the copy could not be rewritten"
+  else
+    awk -F'\t' '$4 == "NOLINE" {print "NOLINE" > (work "/" $1 ".result")}' work="$work" "$work/schema.rows"
+
+    start=$(date +%s)
+    (
+      cd "$schema/tree" || exit 1
+      if [ -n "${MUTANT_BUILDER:-}" ]; then
+        $MUTANT_BUILDER "$schema/build" COVERAGE=0
+      else
+        make --no-print-directory BUILD="$schema/build" JOBS="$jobs" COVERAGE=0 "$schema/build/tb/Vtb_top"
+      fi
+    ) >"$work/schema_build.log" 2>&1
+    build_rc=$?
+    build_time=$(($(date +%s) - start))
+
+    if [ "$build_rc" -ne 0 ] || [ ! -x "$schema/build/tb/Vtb_top" ]; then
+      echo "schema: testbench build failed after $build_time s, log in $work/schema_build.log"
+    else
+      start=$(date +%s)
+      {
+        printf 'schema\0%s\0%s\0' 0 "$check_test"
+        awk -F'\t' '$4 == "OK" {printf "%s\0%s\0%s\0", $1, $2, $3}' "$work/schema.rows"
+      } | xargs -0 -r -n 3 -P "$jobs" bash -c 'run_schema "$@"' _
+      rows=$(awk -F'\t' '$4 == "OK"' "$work/schema.rows" | wc -l)
+      echo "schema: build $build_time s, $rows runs and the check in $(($(date +%s) - start)) s on $jobs jobs"
+    fi
+  fi
+fi
 
 # SUMMARY
 killed=0
+excused=0
 failed=0
-for result in "$work"/*.result; do
-  [ -e "$result" ] || continue
-  id=$(basename "$result" .result)
-  value=$(cat "$result")
+units=" $copy_units $schema_units "
+while IFS=$'\t' read -r id unit _; do
+  case "$units" in *" $unit "*) ;; *) continue ;; esac
+  value=$(cat "$work/$id.result" 2>/dev/null || echo NORESULT)
   if [ "$value" = KILLED ]; then
     killed=$((killed + 1))
   elif grep -q "^$id	" "$waived" 2>/dev/null; then
     echo "waived: $id ($value), reason in $waived"
+    excused=$((excused + 1))
   else
     echo "not killed: $id ($value)"
     failed=$((failed + 1))
   fi
-done
-echo "mutants: $killed killed, $failed not killed"
-[ "$killed" -gt 0 ] && [ "$failed" -eq 0 ]
+done < <(tail -n +3 "$table")
+check=ok
+note=
+if [ -n "$schema_units" ]; then
+  check=$(cat "$work/schema.check" 2>/dev/null || echo NORESULT)
+  note=", schema check $check"
+  [ "$check" = PASS ] && check=ok
+fi
+echo "mutants: $killed killed, $excused waived, $failed not killed$note"
+[ "$killed" -gt 0 ] && [ "$failed" -eq 0 ] && [ "$check" = ok ]
