@@ -122,7 +122,7 @@ if [ -n "$schema_units" ]; then
       start=$(date +%s)
       {
         printf 'schema\0%s\0%s\0' 0 "$check_test"
-        awk -F'\t' '$4 == "OK" {printf "%s\0%s\0%s\0", $1, $2, $3}' "$work/schema.rows"
+        awk -F'\t' '$4 == "OK" {print $1; print $2; print $3}' "$work/schema.rows" | tr '\n' '\0'
       } | xargs -0 -r -n 3 -P "$jobs" bash -c 'run_schema "$@"' _
       rows=$(awk -F'\t' '$4 == "OK"' "$work/schema.rows" | wc -l)
       echo "schema: build $build_time s, $rows runs and the check in $(($(date +%s) - start)) s on $jobs jobs"
