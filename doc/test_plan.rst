@@ -1023,3 +1023,126 @@ suite and check what the traffic tests check.
    * - top_cover_holdoff_skip
      - NAK_PERIOD 300, HOLDOFF_PERIOD 3000, a flit and its first replay lost
      - holdoff_skip
+
+Mutants
+-------
+
+dv/mutants/mutants.tsv holds one-line faults drawn in the RTL, each with the
+line's old and new text and the test that must fail on it
+(dv/mutants/unit_tests.tsv names that test for each unit). make mutants runs
+every row. A row is killed when its test fails, and the testbench's cycle
+watchdog counts as a failure. A run that passes, a build error, a wall-clock
+time-out (MUTANT_TIMEOUT, 1800 s by default) or a line that no longer holds the
+old text leaves the row not killed, and the target then fails unless
+dv/mutants/waived.tsv gives the reason the row is equivalent.
+
+The rows of the decoder, encoder and aligner are applied one at a time, each
+to its own copy of the tree, and run on the unit testbench. The rows of the
+units tested at the top level share one copy, the mutant schema.
+scripts/mutant_schema.py rewrites each of their lines so that the new text is
+taken only when mutant_id equals the row's number, by wrapping the smallest
+parenthesized group around the change, or else the right-hand side of the
+assignment, as ``((mutant_id == 5) ? (new) : (old))``. Each rewritten module
+reads mutant_id from the +mutant plusarg, 0 when it is absent. One top-level
+testbench is built from that copy without coverage, and every row then runs
+its test on seed 1 with its own +mutant value, JOBS runs at a time.
+top_traffic_pam4x8 also runs with +mutant=0 and must pass, so a schema that
+breaks the design fails the target. The shipped RTL has no selector.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 14 24 30
+
+   * - Unit
+     - Rows
+     - Killed
+     - Waived
+     - Not killed
+   * - gfl_fec_enc
+     - 4
+     - 4
+     - none
+     - none
+   * - gfl_align
+     - 3
+     - 2
+     - M13
+     - none
+   * - gfl_rs_dec
+     - 3
+     - 3
+     - none
+     - none
+   * - gfl_spray
+     - 6
+     - 3
+     - M03, M32
+     - M04
+   * - gfl_replay
+     - 4
+     - 3
+     - none
+     - M34
+   * - gfl_rx_extract
+     - 4
+     - 3
+     - none
+     - M21
+   * - gfl_reseq
+     - 2
+     - 1
+     - none
+     - M24
+   * - gfl_regs
+     - 3
+     - 1
+     - M26
+     - M27
+   * - gfl_link_ctrl
+     - 2
+     - 1
+     - none
+     - M29
+
+The waived rows were judged equivalent by reasoning, and their reasons are in
+dv/mutants/waived.tsv. None of the rows that are not killed is equivalent.
+Each is a fault its test cannot see:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 24 66
+
+   * - Row
+     - Test
+     - What the test misses
+   * - M04
+     - top_traffic_pam4x8
+     - The deficits never refill, so dispatch falls back to plain rotation.
+       All eight lanes are PAM4 with equal weight, and the test does not check
+       which lane takes a flit.
+   * - M21
+     - top_random_errors
+     - The NAK period timer is left at full scale by a flush, so the first
+       period after a re-initialization is one cycle longer. The test does
+       not re-initialize the link after bring-up, and seeing the fault would
+       also need a check of the period to the cycle.
+   * - M24
+     - top_backpressure_long
+     - A flush marks every number entered in the resequencer. The test does
+       not re-initialize the link after bring-up.
+   * - M27
+     - top_apb_regs
+     - The lane-lock bit of IRQ_STATUS is set in the first cycle after reset.
+       The test reads every register after reset except IRQ_STATUS, and the
+       bit is set by the real lane lock before it is read.
+   * - M29
+     - top_rst_n_traffic
+     - The RX guard, in which INIT flits are ignored, lasts one cycle longer.
+   * - M34
+     - top_random_errors
+     - A flush leaves the NAK record queue's head at 3 with its tail at 0, so
+       records are read from the wrong entry. The test does not
+       re-initialize the link after bring-up.

@@ -61,7 +61,7 @@ make lint elab mutants test formal coverage
 | --- | --- |
 | lint | Verilator -Wall and slang on each shipped build (`rtl/*.f`) |
 | elab | Yosys read_slang of gfl_top: no latch, loop, undriven or multiply driven net |
-| mutants | the mutant table's rows for the units named in MUTANT_UNITS, each applied to a copy |
+| mutants | the mutant table's rows: the FEC units' rows each in its own copy and unit testbench, the other units' rows together in one top-level testbench build (the mutant schema) |
 | test | unit testbenches (decoder, encoder, aligner, reference codec) and the top-level tests |
 | formal | SymbiYosys proofs of the resequencer, link control, lane queue, new-flit buffer and decoder control on small harnesses (formal/) |
 | coverage | merged line, branch and cover-point coverage of the test runs, against the targets and dv/coverage/exclusions.txt |
@@ -96,7 +96,8 @@ test, Verilator 5.052), except where the row says otherwise.
 | line and branch coverage of the RTL, block | 90% | lines 1073 of 1073 (100%), branches 545 of 552 (98.7%) | make coverage |
 | cover points and bins of the test plan | all hit | 287 of 290, 3 known misses | make coverage |
 | formal proofs | all pass | 3 of 6 pass (link_ctrl and spray_lane unbounded, rs_dec bounded at depth 28), 3 known issues | make formal |
-| mutants of the FEC units, run in CI | all killed or waived | 9 killed, 1 waived (M13) | make mutants |
+| mutants of the FEC units | all killed or waived | 9 killed, 1 waived (M13) | make mutants |
+| mutants of the units tested at the top level | all killed or waived | 12 killed, 3 waived (M03, M26, M32), 6 not killed (M04, M21, M24, M27, M29, M34) | make mutants |
 | protocol models | no error | link: 3.26 M states to depth 20, replay pipeline: 895,004 states, full, in about 180 s | make model (run once, not in CI) |
 
 The goodput spread over seeds 1 to 3 is in doc/test_plan.rst. Seed 1 is the
@@ -177,8 +178,8 @@ have not checked which delays those arcs get at BC.
 - The five counterexamples of the replay pipeline model (Design review rows 31 to 35) are fixed by design and checked by the model and the bound checkers, but rows 31 to 34 have no directed top-level test.
 - The link model is searched to a depth of 20 rules, not exhaustively, and checks no liveness. The replay pipeline model leaves out the output queue, stale acks and the ack timer's count (doc/protocol_model.rst).
 - The protocol model's precaution of sending INIT instead of NULL in empty slots while in INIT is not built; the bounded model found no failure without it.
-- Mutant M13 (aligner) survives its test and is waived as equivalent by reasoning, not by an eqy proof.
-- The mutants of the units tested at the top level (sprayer, replay buffer, extractor, resequencer, registers, link control, 21 rows) have not been run. Each needs its own build of the top-level testbench, about 2.5 GB per compiler job and several minutes, so they are not in CI and those units' mutant shares are unmet. Mutants M06, M07, M20, M23 and M28 left the table because their lines were rewritten.
+- Mutants M13 (aligner), M03, M32 (sprayer) and M26 (registers) survive their tests and are waived as equivalent by reasoning, not by an eqy proof. The header of dv/mutants/waived.tsv allows at most two waivers.
+- Six mutants of the units tested at the top level survive their tests (M04, M21, M24, M27, M29, M34), so make mutants fails. None is equivalent. Three of them change what a flush leaves, and their tests do not re-initialize the link after bring-up. doc/test_plan.rst (Mutants) gives what each test misses. Mutants M06, M07, M20, M23 and M28 left the table because their lines were rewritten.
 - Three formal proofs fail (formal/known_failures.txt): reseq_window and reseq_data no longer elaborate, because their harness reads a resequencer register (out_shown_q) that went when the client port was made to leave straight from flops, and spray_ingress fails in its base case, because its harness leaves the new early warnings of a re-initialization (cfg_link_rst_set, lc_reinit_next) unconnected. Their harnesses need those inputs constrained as the link_ctrl harness does. The properties' SVA twins in the bound checkers pass in every top-level test.
 - The replay buffer has no formal proof yet, and the decoder's proof is bounded (depth 28 at 5-beat codewords).
 - gfl_top at eight lanes has not been synthesized as one design. Layout has run only on gfl_link_ctrl (see Layout). The gfl_align layout did not finish, the gfl_regs layout was not run, and the gfl_link_ctrl layout was made before the 20 ps hold repair margin was set.
