@@ -1146,3 +1146,19 @@ Each is a fault its test cannot see:
      - A flush leaves the NAK record queue's head at 3 with its tail at 0, so
        records are read from the wrong entry. The test does not
        re-initialize the link after bring-up.
+
+Cost
+~~~~
+
+The figures below are from one make mutants run with JOBS=8 on this machine
+while other jobs shared it (load average about 20 on 8 cores), and the run took
+44 minutes in all. The FEC units' share took 767 s. The schema's testbench
+build took 858 s with two compiler jobs, after a wait of 526 s for free
+memory that a CI machine of its own does not have. An earlier build of the
+same copy used about 780 s of CPU time. The 21 runs and the check took 469 s.
+The runs that ended normally used 560 s of CPU time, of which the three
+top_apb_regs runs took about 97 s each, the longest, and the killed runs
+stopped at an assertion within 46 s of wall time. From these CPU times we expect the schema to add about 7 minutes
+to CI on an idle 8-core machine (a build of about 5 minutes with four compiler
+jobs, then about 2 minutes of runs) and about 12 minutes on two cores. These
+two figures are estimates and were not measured.

@@ -97,7 +97,7 @@ test, Verilator 5.052), except where the row says otherwise.
 | cover points and bins of the test plan | all hit | 287 of 290, 3 known misses | make coverage |
 | formal proofs | all pass | 3 of 6 pass (link_ctrl and spray_lane unbounded, rs_dec bounded at depth 28), 3 known issues | make formal |
 | mutants of the FEC units | all killed or waived | 9 killed, 1 waived (M13) | make mutants |
-| mutants of the units tested at the top level | all killed or waived | 12 killed, 3 waived (M03, M26, M32), 6 not killed (M04, M21, M24, M27, M29, M34) | make mutants |
+| mutants of the units tested at the top level | all killed or waived | 12 killed, 3 waived (M03, M26, M32), 6 not killed (M04, M21, M24, M27, M29, M34), from one make mutants run outside .ci/run | make mutants |
 | protocol models | no error | link: 3.26 M states to depth 20, replay pipeline: 895,004 states, full, in about 180 s | make model (run once, not in CI) |
 
 The goodput spread over seeds 1 to 3 is in doc/test_plan.rst. Seed 1 is the
