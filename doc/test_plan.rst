@@ -1044,8 +1044,9 @@ taken only when mutant_id equals the row's number, by wrapping the smallest
 parenthesized group around the change, or else the right-hand side of the
 assignment, as ``((mutant_id == 5) ? (new) : (old))``. Each rewritten module
 reads mutant_id from the +mutant plusarg, 0 when it is absent. One top-level
-testbench is built from that copy without coverage, and every row then runs
-its test on seed 1 with its own +mutant value, JOBS runs at a time.
+testbench is built from that copy without coverage, beside the FEC units' runs,
+and every row then runs its test on seed 1 with its own +mutant value, JOBS
+runs at a time.
 top_traffic_pam4x8 also runs with +mutant=0 and must pass, so a schema that
 breaks the design fails the target. The shipped RTL has no selector.
 
@@ -1161,4 +1162,6 @@ top_apb_regs runs took about 97 s each, the longest, and the killed runs
 stopped at an assertion within 46 s of wall time. From these CPU times we expect the schema to add about 7 minutes
 to CI on an idle 8-core machine (a build of about 5 minutes with four compiler
 jobs, then about 2 minutes of runs) and about 12 minutes on two cores. These
-two figures are estimates and were not measured.
+two figures are estimates and were not measured. The measured run built the
+schema after the FEC units' share. The script now starts that build beside the
+share, which was checked with a testbench built beforehand but not timed.

@@ -14,7 +14,7 @@ if [ "${1:-}" = --schema ]; then
 fi
 copy_units="$*"
 mkdir -p "$work"
-rm -f "$work"/*.result "$work"/schema.check
+rm -f "$work"/*.result "$work"/schema.check "$work"/schema.rows "$work"/schema.build_time
 
 # ONE COPY PER ROW
 run_one() {
@@ -51,11 +51,6 @@ PY
 export -f run_one
 export work
 
-units=" $copy_units "
-tail -n +3 "$table" | while IFS=$'\t' read -r id unit file line kind old new test; do
-  case "$units" in *" $unit "*) printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test" ;; esac
-done | xargs -0 -r -n 6 -P "$jobs" bash -c 'run_one "$@"' _
-
 # SCHEMA
 # The rows of the schema units go into one copy of the tree, each behind a
 # run-time selector (+mutant=N), so one testbench build serves them all.
@@ -89,11 +84,7 @@ run_schema() {
 }
 export -f run_schema
 
-if [ -n "$schema_units" ]; then
-  schema=$work/schema
-  limit=${MUTANT_TIMEOUT:-1800}
-  check_test=${MUTANT_CHECK_TEST:-top_traffic_pam4x8}
-  export schema limit VRUN="${VRUN:-+verilator+rand+reset+2}"
+schema_build() {
   rm -rf "$schema"
   mkdir -p "$schema/tree"
   git ls-files -z | xargs -0 cp --parents -t "$schema/tree"
@@ -101,33 +92,54 @@ if [ -n "$schema_units" ]; then
   # shellcheck disable=SC2086
   if ! python3 scripts/mutant_schema.py --table "$table" --copy "$schema/tree" $schema_units >"$work/schema.rows"; then
     echo "schema: the copy could not be rewritten"
-  else
-    awk -F'\t' '$4 == "NOLINE" {print "NOLINE" > (work "/" $1 ".result")}' work="$work" "$work/schema.rows"
-
-    start=$(date +%s)
-    (
-      cd "$schema/tree" || exit 1
-      if [ -n "${MUTANT_BUILDER:-}" ]; then
-        $MUTANT_BUILDER "$schema/build" COVERAGE=0
-      else
-        make --no-print-directory BUILD="$schema/build" JOBS="$jobs" COVERAGE=0 "$schema/build/tb/Vtb_top"
-      fi
-    ) >"$work/schema_build.log" 2>&1
-    build_rc=$?
-    build_time=$(($(date +%s) - start))
-
-    if [ "$build_rc" -ne 0 ] || [ ! -x "$schema/build/tb/Vtb_top" ]; then
-      echo "schema: testbench build failed after $build_time s, log in $work/schema_build.log"
-    else
-      start=$(date +%s)
-      {
-        printf 'schema\0%s\0%s\0' 0 "$check_test"
-        awk -F'\t' '$4 == "OK" {print $1; print $2; print $3}' "$work/schema.rows" | tr '\n' '\0'
-      } | xargs -0 -r -n 3 -P "$jobs" bash -c 'run_schema "$@"' _
-      rows=$(awk -F'\t' '$4 == "OK"' "$work/schema.rows" | wc -l)
-      echo "schema: build $build_time s, $rows runs and the check in $(($(date +%s) - start)) s on $jobs jobs"
-    fi
+    return 1
   fi
+  awk -F'\t' '$4 == "NOLINE" {print "NOLINE" > (work "/" $1 ".result")}' work="$work" "$work/schema.rows"
+
+  local start rc
+  start=$(date +%s)
+  (
+    cd "$schema/tree" || exit 1
+    if [ -n "${MUTANT_BUILDER:-}" ]; then
+      $MUTANT_BUILDER "$schema/build" COVERAGE=0
+    else
+      make --no-print-directory BUILD="$schema/build" JOBS="$jobs" COVERAGE=0 "$schema/build/tb/Vtb_top"
+    fi
+  ) >"$work/schema_build.log" 2>&1
+  rc=$?
+  echo $(($(date +%s) - start)) >"$work/schema.build_time"
+  if [ "$rc" -ne 0 ] || [ ! -x "$schema/build/tb/Vtb_top" ]; then
+    echo "schema: testbench build failed after $(cat "$work/schema.build_time") s, log in $work/schema_build.log"
+    return 1
+  fi
+}
+
+# The schema build runs beside the per-row copies, because each side leaves
+# cores idle for much of its time.
+schema_pid=
+if [ -n "$schema_units" ]; then
+  schema=$work/schema
+  limit=${MUTANT_TIMEOUT:-1800}
+  check_test=${MUTANT_CHECK_TEST:-top_traffic_pam4x8}
+  export schema limit VRUN="${VRUN:-+verilator+rand+reset+2}"
+  schema_build &
+  schema_pid=$!
+fi
+
+# RUNS
+units=" $copy_units "
+tail -n +3 "$table" | while IFS=$'\t' read -r id unit file line kind old new test; do
+  case "$units" in *" $unit "*) printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test" ;; esac
+done | xargs -0 -r -n 6 -P "$jobs" bash -c 'run_one "$@"' _
+
+if [ -n "$schema_pid" ] && wait "$schema_pid"; then
+  start=$(date +%s)
+  {
+    printf 'schema\0%s\0%s\0' 0 "$check_test"
+    awk -F'\t' '$4 == "OK" {print $1; print $2; print $3}' "$work/schema.rows" | tr '\n' '\0'
+  } | xargs -0 -r -n 3 -P "$jobs" bash -c 'run_schema "$@"' _
+  rows=$(awk -F'\t' '$4 == "OK"' "$work/schema.rows" | wc -l)
+  echo "schema: build $(cat "$work/schema.build_time") s, $rows runs and the check in $(($(date +%s) - start)) s on $jobs jobs"
 fi
 
 # SUMMARY
