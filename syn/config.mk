@@ -23,6 +23,20 @@ SYN_LANE_UNITS := gfl_top gfl_regs gfl_spray gfl_rx_extract
 ifneq ($(filter $(SYN_UNIT),$(SYN_LANE_UNITS)),)
   export VERILOG_TOP_PARAMS = NUM_LANES $(SYN_NUM_LANES)
 endif
+ifneq ($(SYN_LANE_ID),)
+  export VERILOG_TOP_PARAMS = LANE_ID $(SYN_LANE_ID)
+endif
+
+# FULL-SIZE BLOCK
+# synth-full synthesizes gfl_top with its units as black boxes (SYN_BLACKBOXES)
+# and then loads the linked netlist of top and units (SYN_NETLIST) in place of
+# a synthesis run.
+ifneq ($(SYN_BLACKBOXES),)
+  export SYNTH_BLACKBOXES = $(SYN_BLACKBOXES)
+endif
+ifneq ($(SYN_NETLIST),)
+  export SYNTH_NETLIST_FILES = $(SYN_NETLIST)
+endif
 
 # SYNTHESIS
 export SYNTH_HDL_FRONTEND = slang

@@ -34,6 +34,75 @@ synth-top: synth-check
 	@$(MAKE) --no-print-directory synth-gfl_top SYN_LANES=$(SYN_TOP_LANES)
 	@$(PYTHON) syn/report.py --dir $(SYN_BUILD) --lanes $(SYN_TOP_LANES) --out report_top.txt gfl_top
 
+# FULL-SIZE BLOCK
+# gfl_top at SYN_LANES is linked from unit netlists, because one flat run of
+# about 1.6 M cells does not fit in memory. Every unit is synthesized once per
+# parameter set (each encoder lane has its own LANE_ID), gfl_top is
+# synthesized with its units as black boxes, and the linked netlist is loaded
+# and timed as one design with the same SDC and syn/sta.tcl.
+SYN_FULL_BOXES := gfl_regs gfl_link_ctrl gfl_spray gfl_replay gfl_fec_enc gfl_align \
+	gfl_rs_dec gfl_rx_extract gfl_reseq
+SYN_FULL_UNITS := $(filter-out gfl_fec_enc,$(SYN_FULL_BOXES))
+SYN_FEC_LANES := $(shell seq 1 $$(($(SYN_LANES) - 1)))
+SYN_RESULTS = $(SYN_BUILD)/orfs/results/asap7/gfl
+SYN_FULL_NETLISTS = $(foreach u,$(SYN_FULL_UNITS),$(u)=$(SYN_RESULTS)/$(u)/1_2_yosys.v) \
+	gfl_fec_enc_lane0=$(SYN_RESULTS)/gfl_fec_enc/1_2_yosys.v \
+	$(foreach l,$(SYN_FEC_LANES),gfl_fec_enc_lane$(l)=$(SYN_RESULTS)/gfl_fec_enc_lane$(l)/1_2_yosys.v)
+
+.PHONY: synth-full synth-full-link synth-gfl_top-shell $(addprefix synth-gfl_fec_enc-lane,$(SYN_FEC_LANES))
+
+synth-full: synth-check
+	@mkdir -p $(SYN_BUILD)
+	@$(MAKE) --no-print-directory -k -j$(SYN_JOBS) synth-gfl_top-shell \
+	  $(addprefix synth-,$(SYN_FULL_UNITS) gfl_fec_enc) \
+	  $(addprefix synth-gfl_fec_enc-lane,$(SYN_FEC_LANES))
+	@$(MAKE) --no-print-directory synth-full-link
+
+# Synthesis only, the paths are timed in the linked design
+$(addprefix synth-gfl_fec_enc-lane,$(SYN_FEC_LANES)): synth-gfl_fec_enc-lane%: synth-check
+	@mkdir -p $(SYN_BUILD)/full
+	@echo "synth: gfl_fec_enc lane $* started"
+	@$(SYN_ORFS) SYN_UNIT=gfl_fec_enc SYN_LANE_ID=$* FLOW_VARIANT=gfl_fec_enc_lane$* \
+	  clean_synth >$(SYN_BUILD)/full/fec_enc_lane$*.log 2>&1
+	@$(SYN_ORFS) SYN_UNIT=gfl_fec_enc SYN_LANE_ID=$* FLOW_VARIANT=gfl_fec_enc_lane$* \
+	  $(SYN_RESULTS)/gfl_fec_enc_lane$*/1_2_yosys.v >>$(SYN_BUILD)/full/fec_enc_lane$*.log 2>&1 || \
+	  { echo "synth: gfl_fec_enc lane $* FAILED, see $(SYN_BUILD)/full/fec_enc_lane$*.log"; exit 1; }
+	@echo "synth: gfl_fec_enc lane $* done"
+
+synth-gfl_top-shell: synth-check
+	@mkdir -p $(SYN_BUILD)/full
+	@$(SYN_ORFS) SYN_UNIT=gfl_top FLOW_VARIANT=gfl_top_shell clean_synth \
+	  >$(SYN_BUILD)/full/shell.log 2>&1
+	@$(SYN_ORFS) SYN_UNIT=gfl_top FLOW_VARIANT=gfl_top_shell "SYN_BLACKBOXES=$(SYN_FULL_BOXES)" \
+	  $(SYN_RESULTS)/gfl_top_shell/1_2_yosys.v >>$(SYN_BUILD)/full/shell.log 2>&1 || \
+	  { echo "synth: gfl_top with black-boxed units FAILED, see $(SYN_BUILD)/full/shell.log"; exit 1; }
+	@echo "synth: gfl_top with black-boxed units done"
+
+# Links and times what the runs above left, so it can follow make synth
+synth-full-link: synth-check
+	@mkdir -p $(SYN_BUILD)/full/gfl_top
+	@rm -f $(SYN_BUILD)/full/gfl_top/summary.txt $(SYN_BUILD)/full/gfl_top/timing.rpt
+	@$(PYTHON) syn/link_full.py --shell $(SYN_RESULTS)/gfl_top_shell/1_2_yosys.v \
+	  --lanes $(SYN_LANES) --out $(SYN_BUILD)/full/gfl_top_full.v $(SYN_FULL_NETLISTS)
+	@$(SYN_ORFS) SYN_UNIT=gfl_top FLOW_VARIANT=gfl_top_full clean_synth \
+	  >$(SYN_BUILD)/full/link.log 2>&1
+	@start=$$(date +%s); \
+	if ! $(SYN_ORFS) SYN_UNIT=gfl_top FLOW_VARIANT=gfl_top_full \
+	    SYN_NETLIST=$(SYN_BUILD)/full/gfl_top_full.v synth >>$(SYN_BUILD)/full/link.log 2>&1; then \
+	  echo "synth: linked gfl_top FAILED to load, see $(SYN_BUILD)/full/link.log"; \
+	  grep -E "ERROR|Error|error:" $(SYN_BUILD)/full/link.log | head -n 20; \
+	  exit 1; \
+	fi; \
+	if ! $(SYN_ORFS) SYN_UNIT=gfl_top FLOW_VARIANT=gfl_top_full \
+	    SYN_REPORT_DIR=$(SYN_BUILD)/full/gfl_top RUN_LOG_NAME_STEM=sta \
+	    RUN_SCRIPT=$(abspath syn/sta.tcl) run >$(SYN_BUILD)/full/sta.log 2>&1; then \
+	  echo "synth: linked gfl_top FAILED in timing, see $(SYN_BUILD)/full/sta.log"; \
+	  grep -E "Error|ERROR" $(SYN_BUILD)/full/sta.log | head -n 20; \
+	  exit 1; \
+	fi; \
+	echo "synth: linked gfl_top done ($$(($$(date +%s) - start)) s)"
+	@$(PYTHON) syn/report.py --dir $(SYN_BUILD)/full --lanes $(SYN_LANES) --out report_full.txt gfl_top
+
 # One unit: the flow's synthesis step, then OpenSTA on its netlist
 $(addprefix synth-,$(SYN_ALL_UNITS)): synth-%: synth-check
 	@mkdir -p $(SYN_BUILD)/$*
