@@ -78,23 +78,23 @@ synth-gfl_top-shell: synth-check
 	  { echo "synth: gfl_top with black-boxed units FAILED, see $(SYN_BUILD)/full/shell.log"; exit 1; }
 	@echo "synth: gfl_top with black-boxed units done"
 
-# Links and times what the runs above left, so it can follow make synth
+# Links and times what the runs above left, so it can follow make synth. Only
+# the slow corner is loaded, which halves the timing data of 1.6 M cells.
+SYN_FULL_ORFS = $(SYN_ORFS) SYN_UNIT=gfl_top FLOW_VARIANT=gfl_top_full CORNERS=WC
+
 synth-full-link: synth-check
 	@mkdir -p $(SYN_BUILD)/full/gfl_top
 	@rm -f $(SYN_BUILD)/full/gfl_top/summary.txt $(SYN_BUILD)/full/gfl_top/timing.rpt
 	@$(PYTHON) syn/link_full.py --shell $(SYN_RESULTS)/gfl_top_shell/1_2_yosys.v \
 	  --lanes $(SYN_LANES) --out $(SYN_BUILD)/full/gfl_top_full.v $(SYN_FULL_NETLISTS)
-	@$(SYN_ORFS) SYN_UNIT=gfl_top FLOW_VARIANT=gfl_top_full clean_synth \
-	  >$(SYN_BUILD)/full/link.log 2>&1
+	@$(SYN_FULL_ORFS) clean_synth >$(SYN_BUILD)/full/link.log 2>&1
 	@start=$$(date +%s); \
-	if ! $(SYN_ORFS) SYN_UNIT=gfl_top FLOW_VARIANT=gfl_top_full \
-	    SYN_NETLIST=$(SYN_BUILD)/full/gfl_top_full.v synth >>$(SYN_BUILD)/full/link.log 2>&1; then \
+	if ! $(SYN_FULL_ORFS) SYN_NETLIST=$(SYN_BUILD)/full/gfl_top_full.v synth >>$(SYN_BUILD)/full/link.log 2>&1; then \
 	  echo "synth: linked gfl_top FAILED to load, see $(SYN_BUILD)/full/link.log"; \
 	  grep -E "ERROR|Error|error:" $(SYN_BUILD)/full/link.log | head -n 20; \
 	  exit 1; \
 	fi; \
-	if ! $(SYN_ORFS) SYN_UNIT=gfl_top FLOW_VARIANT=gfl_top_full \
-	    SYN_REPORT_DIR=$(SYN_BUILD)/full/gfl_top RUN_LOG_NAME_STEM=sta \
+	if ! $(SYN_FULL_ORFS) SYN_REPORT_DIR=$(SYN_BUILD)/full/gfl_top RUN_LOG_NAME_STEM=sta \
 	    RUN_SCRIPT=$(abspath syn/sta.tcl) run >$(SYN_BUILD)/full/sta.log 2>&1; then \
 	  echo "synth: linked gfl_top FAILED in timing, see $(SYN_BUILD)/full/sta.log"; \
 	  grep -E "Error|ERROR" $(SYN_BUILD)/full/sta.log | head -n 20; \
