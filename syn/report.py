@@ -15,8 +15,8 @@ LINE_PATTERNS = {
     "wns": re.compile(r"^wns (-?\d+\.\d|none)$"),
     "tns": re.compile(r"^tns (-?\d+\.\d)$"),
     "path": re.compile(r"^path (\d+) (-?\d+\.\d) (\d+) (\S+) (\S+)$"),
-    "reg2reg": re.compile(r"^reg2reg (?:(-?\d+\.\d) (\d+) (\S+) (\S+)|none)$"),
-    "in2out": re.compile(r"^in2out (?:(-?\d+\.\d) (\d+) (\S+) (\S+)|none)$"),
+    "reg2reg": re.compile(r"^reg2reg (?:(-?\d+\.\d) (\d+) (\S+) (\S+)|none|(skipped))$"),
+    "in2out": re.compile(r"^in2out (?:(-?\d+\.\d) (\d+) (\S+) (\S+)|none|(skipped))$"),
     "end": re.compile(r"^end$"),
 }
 REQUIRED = ["unit", "cells", "registers", "area", "macros", "wns", "tns", "reg2reg", "in2out", "end"]
@@ -86,7 +86,7 @@ def main():
         macros = fields["macros"][1]
         wns = fields["wns"][0]
         tns = float(fields["tns"][0])
-        reg_slack = fields["reg2reg"][0] or "none"
+        reg_slack = fields["reg2reg"][0] or fields["reg2reg"][4] or "none"
         if wns == "none":
             verdict = "no paths"
         elif float(wns) < 0:
@@ -103,7 +103,7 @@ def main():
             )
         for kind in ("reg2reg", "in2out"):
             if fields[kind][0] is not None:
-                slack, depth, start, end = fields[kind]
+                slack, depth, start, end = fields[kind][:4]
                 lines.append(
                     f"{unit:<15} {kind:<7} {float(slack):>9.1f} {int(depth):>5}"
                     f"  {start} -> {end}"

@@ -87,20 +87,28 @@ foreach path_end $path_ends {
   puts $summary "path $rank [path_line $path_end]"
 }
 
-set reg_path_ends [find_timing_paths -path_delay max -corner WC \
-  -from [all_registers] -to [all_registers] -group_path_count 1]
-if { [llength $reg_path_ends] == 0 } {
-  puts $summary "reg2reg none"
+# A search from a list of start pins keeps a tag per pin and takes hours on
+# the full-size block, so make synth-full turns these two off
+set filtered [expr { ![info exists ::env(SYN_STA_FILTERED)] || $::env(SYN_STA_FILTERED) }]
+if { !$filtered } {
+  puts $summary "reg2reg skipped"
+  puts $summary "in2out skipped"
 } else {
-  puts $summary "reg2reg [path_line [lindex $reg_path_ends 0]]"
-}
-# Unit outputs should come from registers, so a port to port path is listed
-set through_path_ends [find_timing_paths -path_delay max -corner WC \
-  -from [all_inputs -no_clocks] -to [all_outputs] -group_path_count 1]
-if { [llength $through_path_ends] == 0 } {
-  puts $summary "in2out none"
-} else {
-  puts $summary "in2out [path_line [lindex $through_path_ends 0]]"
+  set reg_path_ends [find_timing_paths -path_delay max -corner WC \
+    -from [all_registers] -to [all_registers] -group_path_count 1]
+  if { [llength $reg_path_ends] == 0 } {
+    puts $summary "reg2reg none"
+  } else {
+    puts $summary "reg2reg [path_line [lindex $reg_path_ends 0]]"
+  }
+  # Unit outputs should come from registers, so a port to port path is listed
+  set through_path_ends [find_timing_paths -path_delay max -corner WC \
+    -from [all_inputs -no_clocks] -to [all_outputs] -group_path_count 1]
+  if { [llength $through_path_ends] == 0 } {
+    puts $summary "in2out none"
+  } else {
+    puts $summary "in2out [path_line [lindex $through_path_ends 0]]"
+  }
 }
 puts $summary "end"
 close $summary
@@ -113,10 +121,12 @@ close $report
 report_checks -path_delay max -corner WC -group_path_count $path_count \
   -endpoint_path_count 1 -fields {fanout cap slew} -digits 1 \
   >> $out_dir/timing.rpt
-set report [open $out_dir/timing.rpt a]
-puts $report "Worst register to register path"
-close $report
-report_checks -path_delay max -corner WC -from [all_registers] -to [all_registers] \
-  -group_path_count 1 -fields {fanout cap slew} -digits 1 >> $out_dir/timing.rpt
+if { $filtered } {
+  set report [open $out_dir/timing.rpt a]
+  puts $report "Worst register to register path"
+  close $report
+  report_checks -path_delay max -corner WC -from [all_registers] -to [all_registers] \
+    -group_path_count 1 -fields {fanout cap slew} -digits 1 >> $out_dir/timing.rpt
+}
 report_design_area >> $out_dir/timing.rpt
 file copy -force $::env(REPORTS_DIR)/synth_stat.txt $out_dir/cell_usage.txt

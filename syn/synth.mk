@@ -79,8 +79,10 @@ synth-gfl_top-shell: synth-check
 	@echo "synth: gfl_top with black-boxed units done"
 
 # Links and times what the runs above left, so it can follow make synth. Only
-# the slow corner is loaded, which halves the timing data of 1.6 M cells.
-SYN_FULL_ORFS = $(SYN_ORFS) SYN_UNIT=gfl_top FLOW_VARIANT=gfl_top_full CORNERS=WC
+# the slow corner is loaded, which halves the timing data of 1.6 M cells, and
+# syn/sta.tcl skips its register to register and port to port searches.
+SYN_FULL_ORFS = $(SYN_ORFS) SYN_UNIT=gfl_top FLOW_VARIANT=gfl_top_full CORNERS=WC \
+	SYN_STA_FILTERED=0
 
 synth-full-link: synth-check
 	@mkdir -p $(SYN_BUILD)/full/gfl_top
