@@ -129,4 +129,7 @@ if { $filtered } {
     -group_path_count 1 -fields {fanout cap slew} -digits 1 >> $out_dir/timing.rpt
 }
 report_design_area >> $out_dir/timing.rpt
-file copy -force $::env(REPORTS_DIR)/synth_stat.txt $out_dir/cell_usage.txt
+# The linked gfl_top of make synth-full has no synthesis run of its own
+if { [file exists $::env(REPORTS_DIR)/synth_stat.txt] } {
+  file copy -force $::env(REPORTS_DIR)/synth_stat.txt $out_dir/cell_usage.txt
+}

@@ -28,10 +28,11 @@ synth: synth-check
 	-@$(MAKE) --no-print-directory -k -j$(SYN_JOBS) $(addprefix synth-,$(SYN_UNITS))
 	@$(PYTHON) syn/report.py --dir $(SYN_BUILD) --lanes $(SYN_LANES) $(SYN_UNITS)
 
-# gfl_top runs with one lane unless told otherwise, because the full block is
-# about two million cells
+# gfl_top runs flat with one lane unless told otherwise, because the full block
+# is about 1.6 M cells. Its register to register and port to port searches are
+# skipped, as in synth-full.
 synth-top: synth-check
-	@$(MAKE) --no-print-directory synth-gfl_top SYN_LANES=$(SYN_TOP_LANES)
+	@$(MAKE) --no-print-directory synth-gfl_top SYN_LANES=$(SYN_TOP_LANES) SYN_STA_FILTERED=0
 	@$(PYTHON) syn/report.py --dir $(SYN_BUILD) --lanes $(SYN_TOP_LANES) --out report_top.txt gfl_top
 
 # FULL-SIZE BLOCK
