@@ -106,28 +106,47 @@ one CI runs.
 
 `make synth` runs the OpenROAD flow's synthesis step (Yosys with slang) and
 OpenSTA on ASAP7 at 2778 ps (360 MHz), the slow corner, before placement, unit
-by unit from one config and SDC (syn/config.mk, syn/constraint.sdc). The whole
-gfl_top at eight lanes is about 1.6 M cells and was not run as one design.
-`make synth-top` runs it with one lane.
+by unit from one config and SDC (syn/config.mk, syn/constraint.sdc).
+`make synth-full` builds gfl_top at eight lanes from unit netlists, with every
+unit synthesized once per parameter set, and times the linked netlist as one
+design with the same SDC (syn/README.rst, Full-size block). `make synth-top`
+runs gfl_top flat with one lane.
 
-| unit | cells | flops | area um2 | worst slack ps | macros |
-| --- | --- | --- | --- | --- | --- |
-| gfl_rx_extract | 211,062 | 35,563 | 30,657 | 920.4 | none |
-| gfl_spray | 244,250 | 35,367 | 33,629 | 977.0 | none |
-| gfl_replay | 92,954 | 8,919 | 55,307 | 1007.1 | 16 fakeram7_256x256 |
-| gfl_rs_dec | 81,533 | 3,997 | 11,892 | 1489.8 | 3 fakeregfile_128x64 |
-| gfl_reseq | 77,442 | 6,868 | 53,682 | 1209.8 | 16 fakeram7_256x256 |
-| gfl_fec_enc | 31,130 | 2,897 | 4,390 | 1700.4 | none |
-| gfl_regs | 11,882 | 2,087 | 1,787 | 1478.1 | none |
-| gfl_align | 9,869 | 620 | 1,161 | 1232.8 | none |
-| gfl_link_ctrl | 825 | 128 | 122 | 1693.7 | none |
-| gfl_top, one lane | 534,439 | 54,888 | 159,051 | 1088.2 | 32 fakeram7_256x256, 3 fakeregfile_128x64 |
+| design | cells | flops | area um2 | worst slack ps | macros | target |
+| --- | --- | --- | --- | --- | --- | --- |
+| gfl_top, eight lanes | 1,616,394 | 149,062 | 314,473 | 1150.8 | 32 fakeram7_256x256, 24 fakeregfile_128x64 | `make synth-full` |
+| gfl_rx_extract | 211,062 | 35,563 | 30,657 | 920.4 | none | `make synth-gfl_rx_extract` |
+| gfl_spray | 244,997 | 35,384 | 33,683 | 1015.3 | none | `make synth-gfl_spray` |
+| gfl_replay | 92,954 | 8,919 | 55,307 | 1007.1 | 16 fakeram7_256x256 | `make synth-gfl_replay` |
+| gfl_rs_dec | 81,272 | 3,997 | 11,863 | 1603.2 | 3 fakeregfile_128x64 | `make synth-gfl_rs_dec` |
+| gfl_reseq | 76,645 | 6,867 | 53,607 | 1189.3 | 16 fakeram7_256x256 | `make synth-gfl_reseq` |
+| gfl_fec_enc | 31,130 | 2,897 | 4,390 | 1700.4 | none | `make synth-gfl_fec_enc` |
+| gfl_regs | 11,882 | 2,087 | 1,787 | 1478.1 | none | `make synth-gfl_regs` |
+| gfl_align | 9,869 | 620 | 1,161 | 1232.8 | none | `make synth-gfl_align` |
+| gfl_link_ctrl | 825 | 128 | 122 | 1693.7 | none | `make synth-gfl_link_ctrl` |
+| gfl_top, one lane | 534,439 | 54,888 | 159,051 | 1088.2 | 32 fakeram7_256x256, 3 fakeregfile_128x64 | first release's `make synth` |
 
-The rows of gfl_rx_extract, gfl_spray, gfl_replay, gfl_regs and
-gfl_link_ctrl are from `make synth-<unit>` runs of the second release's RTL.
-The other rows, the one-lane gfl_top row included, are from the first
-release's `make synth`, so that gfl_top row still has the old extractor and
-replay buffer.
+Every row but the last is from the current RTL. The eight-lane gfl_top meets
+the clock with 1150.8 ps to spare and no negative slack anywhere. Its worst
+path runs from the resequencer's expected number (u_reseq, rs_expected) through
+31 cells to a flop of the extractor's NAK request map (u_rx_extract, u_nak),
+so it is also the worst register to register path. About half
+of its 1.6 ns is the buffer tree that carries rs_expected across both units.
+The linked netlist took about 5 minutes and 3.9 GB to load and about 10
+minutes to time, under an 8 GB cap. The unit runs took between 4 and 56
+minutes each on a shared machine.
+
+make synth-full leaves out the register to register and port to port searches
+of syn/sta.tcl, because a search from a list of start pins did not finish on
+gfl_spray or gfl_rx_extract (35,000 flops each) in about 20 minutes. The rows of
+those two units come from a timing rerun of their netlists without those
+searches. The other unit rows are complete `make synth-<unit>` runs.
+
+The one-lane gfl_top row is still the first release's, with the old extractor
+and replay buffer. `make synth-top` was started on the current RTL beside the
+eight-lane run and had not finished its technology mapping when these figures
+were taken.
+
 Every unit meets the clock. `make gls` runs the gfl_regs netlist in Icarus from
 unknown values with the ASAP7 cell models and checks that every control output
 is known after reset.
@@ -181,5 +200,5 @@ have not checked which delays those arcs get at BC.
 - The mutants of the units tested at the top level (sprayer, replay buffer, extractor, resequencer, registers, link control, 21 rows) have not been run. Each needs its own build of the top-level testbench, about 2.5 GB per compiler job and several minutes, so they are not in CI and those units' mutant shares are unmet. Mutants M06, M07, M20, M23 and M28 left the table because their lines were rewritten.
 - Three formal proofs fail (formal/known_failures.txt): reseq_window and reseq_data no longer elaborate, because their harness reads a resequencer register (out_shown_q) that went when the client port was made to leave straight from flops, and spray_ingress fails in its base case, because its harness leaves the new early warnings of a re-initialization (cfg_link_rst_set, lc_reinit_next) unconnected. Their harnesses need those inputs constrained as the link_ctrl harness does. The properties' SVA twins in the bound checkers pass in every top-level test.
 - The replay buffer has no formal proof yet, and the decoder's proof is bounded (depth 28 at 5-beat codewords).
-- gfl_top at eight lanes has not been synthesized as one design. Layout has run only on gfl_link_ctrl (see Layout). The gfl_align layout did not finish, the gfl_regs layout was not run, and the gfl_link_ctrl layout was made before the 20 ps hold repair margin was set.
+- gfl_top at eight lanes is synthesized from unit netlists (`make synth-full`), so nothing is optimized across unit boundaries, and it is timed before placement only. Layout has run only on gfl_link_ctrl (see Layout). The gfl_align layout did not finish, the gfl_regs layout was not run, and the gfl_link_ctrl layout was made before the 20 ps hold repair margin was set.
 - `make gls` fails because no gfl_align layout has completed, and its gate-level reset check needs the routed netlist.
