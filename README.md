@@ -134,7 +134,7 @@ path runs from the resequencer's expected number (u_reseq, rs_expected) through
 so it is also the worst register to register path. About half
 of its 1.6 ns is the buffer tree that carries rs_expected across both units.
 The linked netlist took about 5 minutes and 3.9 GB to load and about 10
-minutes to time, under an 8 GB cap. The unit runs took between 4 and 56
+minutes and 5 GB to time, under an 8 GB cap. The unit runs took between 4 and 56
 minutes each on a shared machine.
 
 make synth-full leaves out the register to register and port to port searches
@@ -145,8 +145,8 @@ searches. The other unit rows are complete `make synth-<unit>` runs.
 
 The one-lane gfl_top row is still the first release's, with the old extractor
 and replay buffer. `make synth-top` was started on the current RTL beside the
-eight-lane run and had not finished its technology mapping when these figures
-were taken.
+eight-lane run, and we stopped it after about 95 minutes, still in technology
+mapping, to free memory for the eight-lane timing.
 
 Every unit meets the clock. `make gls` runs the gfl_regs netlist in Icarus from
 unknown values with the ASAP7 cell models and checks that every control output
