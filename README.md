@@ -115,7 +115,7 @@ runs gfl_top flat with one lane.
 
 | design | cells | flops | area um2 | worst slack ps | macros | target |
 | --- | --- | --- | --- | --- | --- | --- |
-| gfl_top, eight lanes | 1,616,394 | 149,062 | 314,473 | 1150.8 | 32 fakeram7_256x256, 24 fakeregfile_128x64 | `make synth-full` |
+| gfl_top, eight lanes | 1,616,394 | 149,062 | 314,473 | 1150.8 | 32 fakeram7_256x256, 24 fakeregfile_128x64 | `make synth-full-link` |
 | gfl_rx_extract | 211,062 | 35,563 | 30,657 | 920.4 | none | `make synth-gfl_rx_extract` |
 | gfl_spray | 244,997 | 35,384 | 33,683 | 1015.3 | none | `make synth-gfl_spray` |
 | gfl_replay | 92,954 | 8,919 | 55,307 | 1007.1 | 16 fakeram7_256x256 | `make synth-gfl_replay` |
@@ -133,9 +133,17 @@ path runs from the resequencer's expected number (u_reseq, rs_expected) through
 31 cells to a flop of the extractor's NAK request map (u_rx_extract, u_nak),
 so it is also the worst register to register path. About half
 of its 1.6 ns is the buffer tree that carries rs_expected across both units.
-The linked netlist took about 5 minutes and 3.9 GB to load and about 10
-minutes and 5 GB to time, under an 8 GB cap. The unit runs took between 4 and 56
-minutes each on a shared machine.
+The linked netlist took about 5 minutes and 3.9 GB to load and 5 to 10
+minutes and up to 5.9 GB to time, under an 8 GB cap. The unit runs took
+between 4 and 56 minutes each on a shared machine.
+
+The eight-lane row was built from the parts of `make synth-full` run one by
+one (`make synth-<unit>`, `make synth-gfl_fec_enc-lane1` to `lane7`, `make
+synth-gfl_top-shell`) and then `make synth-full-link`. The whole of `make
+synth-full` was not run as one command. The last `make synth-full-link` was
+stopped in timing by the machine's out-of-memory killer, at 5.1 GB while other
+jobs were running, so its timing step was repeated alone with the same
+command and gave the same figures as the run before it.
 
 make synth-full leaves out the register to register and port to port searches
 of syn/sta.tcl, because a search from a list of start pins did not finish on
