@@ -1,6 +1,7 @@
 # SYNTHESIS AND TIMING
 # Each unit is synthesized on its own top from syn/config.mk and
-# syn/constraint.sdc. The whole gfl_top is a separate, longer run (synth-top).
+# syn/constraint.sdc. gfl_top is linked from its unit netlists (synth-full)
+# or run flat with one lane (synth-top).
 # FLOW_HOME is the flow directory of an OpenROAD-flow-scripts install
 SYN_BUILD = $(abspath $(BUILD))/syn
 # The longest runs come first, so that they start first
