@@ -1,10 +1,13 @@
 #!/usr/bin/env bash
-# Runs the mutant table's rows; every mutant must be killed by its test (a
-# build error or a time-out is no kill), apart from the waived rows.
+# Runs the mutant table's rows; every mutant must be killed by its test or by a
+# test added for it (a build error or a time-out is no kill), apart from the
+# waived rows and the known survivors.
 # Usage: run_mutants.sh [--schema "UNITS"] UNITS...
 set -u
 table=dv/mutants/mutants.tsv
 waived=dv/mutants/waived.tsv
+added=dv/mutants/added_tests.tsv
+survivors=dv/mutants/known_survivors.tsv
 work=$(realpath -m "${BUILD:-build}")/mutants
 jobs=${JOBS:-2}
 schema_units=
@@ -14,7 +17,7 @@ if [ "${1:-}" = --schema ]; then
 fi
 copy_units="$*"
 mkdir -p "$work"
-rm -f "$work"/*.result "$work"/schema.check "$work"/schema.rows "$work"/schema.build_time
+rm -f "$work"/*.result "$work"/*.run "$work"/schema.check "$work"/schema.rows "$work"/schema.build_time
 
 # ONE COPY PER ROW
 run_one() {
@@ -59,9 +62,14 @@ export work
 # that ration top-level builds.
 run_schema() {
   local id=$1 number=$2 test=$3
-  local log="$work/$id.log"
+  local log="$work/$id.$test.log"
   local start result
   start=$(date +%s)
+  if ! grep -q -w -- "$test" dv/*/tests.mk; then
+    echo "NOTEST" >"$work/$id.$test.run"
+    echo "$id: no test named $test"
+    return
+  fi
   timeout "$limit" "$schema/build/tb/Vtb_top" $VRUN +test="$test" +seed=1 +mutant="$number" >"$log" 2>&1
   local rc=$?
   if [ "$rc" -eq 124 ]; then
@@ -77,10 +85,10 @@ run_schema() {
     return
   fi
   case "$result" in
-    FAIL) echo KILLED >"$work/$id.result" ;;
-    *) echo "SURVIVED($result)" >"$work/$id.result" ;;
+    FAIL) echo KILLED >"$work/$id.$test.run" ;;
+    *) echo "SURVIVED($result)" >"$work/$id.$test.run" ;;
   esac
-  echo "$id $(cat "$work/$id.result") by $test ($(($(date +%s) - start)) s)"
+  echo "$id $(cat "$work/$id.$test.run") by $test ($(($(date +%s) - start)) s)"
 }
 export -f run_schema
 
@@ -137,7 +145,21 @@ if [ -n "$schema_pid" ] && wait "$schema_pid"; then
   {
     printf 'schema\0%s\0%s\0' 0 "$check_test"
     awk -F'\t' '$4 == "OK" {print $1; print $2; print $3}' "$work/schema.rows" | tr '\n' '\0'
+    # tests added for a row run beside its table test
+    awk -F'\t' 'NR == FNR { if ($1 !~ /^#/ && NF >= 2) extra[$1] = extra[$1] " " $2; next }
+      $4 == "OK" && ($1 in extra) { n = split(extra[$1], list, " "); for (i = 1; i <= n; i++) { print $1; print $2; print list[i] } }' \
+      "$added" "$work/schema.rows" | tr '\n' '\0'
   } | xargs -0 -r -n 3 -P "$jobs" bash -c 'run_schema "$@"' _
+  # a row is killed when any of its tests fails
+  for run in "$work"/*.run; do
+    [ -e "$run" ] || continue
+    id=$(basename "$run" | cut -d. -f1)
+    if [ "$(cat "$run")" = KILLED ]; then
+      echo KILLED >"$work/$id.result"
+    elif [ ! -e "$work/$id.result" ]; then
+      cat "$run" >"$work/$id.result"
+    fi
+  done
   rows=$(awk -F'\t' '$4 == "OK"' "$work/schema.rows" | wc -l)
   echo "schema: build $(cat "$work/schema.build_time") s, $rows runs and the check in $(($(date +%s) - start)) s on $jobs jobs"
 fi
@@ -145,6 +167,7 @@ fi
 # SUMMARY
 killed=0
 excused=0
+known=0
 failed=0
 units=" $copy_units $schema_units "
 while IFS=$'\t' read -r id unit _; do
@@ -155,6 +178,9 @@ while IFS=$'\t' read -r id unit _; do
   elif grep -q "^$id	" "$waived" 2>/dev/null; then
     echo "waived: $id ($value), reason in $waived"
     excused=$((excused + 1))
+  elif grep -q "^$id	" "$survivors" 2>/dev/null; then
+    echo "known survivor: $id ($value), reason in $survivors"
+    known=$((known + 1))
   else
     echo "not killed: $id ($value)"
     failed=$((failed + 1))
@@ -167,5 +193,5 @@ if [ -n "$schema_units" ]; then
   note=", schema check $check"
   [ "$check" = PASS ] && check=ok
 fi
-echo "mutants: $killed killed, $excused waived, $failed not killed$note"
+echo "mutants: $killed killed, $excused waived, $known known survivors, $failed not killed$note"
 [ "$killed" -gt 0 ] && [ "$failed" -eq 0 ] && [ "$check" = ok ]

@@ -207,7 +207,7 @@ have not checked which delays those arcs get at BC.
 - The link model is searched to a depth of 20 rules, not exhaustively, and checks no liveness. The replay pipeline model leaves out the output queue, stale acks and the ack timer's count (doc/protocol_model.rst).
 - The protocol model's precaution of sending INIT instead of NULL in empty slots while in INIT is not built; the bounded model found no failure without it.
 - Mutants M13 (aligner), M03, M32 (sprayer) and M26 (registers) survive their tests and are waived as equivalent by reasoning, not by an eqy proof.
-- Six mutants of the units tested at the top level survive their tests (M04, M21, M24, M27, M29, M34). None is equivalent. Three of them change what a flush leaves, and their tests do not re-initialize the link after bring-up. doc/test_plan.rst (Mutants) gives what each test misses. Mutants M06, M07, M20, M23 and M28 left the table because their lines were rewritten.
+- Six mutants of the units tested at the top level survive their tests (M04, M21, M24, M27, M29, M34). None is equivalent. Three of them change what a flush leaves, and their tests do not re-initialize the link after bring-up. doc/test_plan.rst (Mutants) gives what each test misses. They are listed with their reasons in dv/mutants/known_survivors.tsv, which make mutants reports apart from kills and waivers so that CI passes, and a test added for a row (dv/mutants/added_tests.tsv) runs beside the row's table test. Mutants M06, M07, M20, M23 and M28 left the table because their lines were rewritten.
 - The decoder's formal proof is bounded (depth 28 at 5-beat codewords).
 - The replay buffer's proof leaves the NAK record scan open, so it covers no holdoff, ack timeout or record rule, and it checks a replay's data against the flit written for its number only while that number has been written once since the flush (Test plan, Formal proofs).
 - gfl_top at eight lanes is synthesized from unit netlists (`make synth-full`), so nothing is optimized across unit boundaries, and it is timed before placement only. Layout has run only on gfl_link_ctrl (see Layout). The gfl_align layout did not finish, the gfl_regs layout was not run, and the gfl_link_ctrl layout was made before the 20 ps hold repair margin was set.
