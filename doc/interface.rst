@@ -264,7 +264,8 @@ Types and header use
      - lane masks
    * - INIT
      - 4
-     - lane mark G when queued on its lane
+     - lane mark G when queued on its lane, or when the slot is formed for an
+       INIT in place of a NULL
      - 0
      - handshake fields
 
@@ -464,8 +465,9 @@ waiting for the lane moves to another lane, and INIT and STATUS waiting for it
 are dropped.
 
 Each running lane has a queue of two flits. A slot takes the head of the
-queue, or is a NULL when the queue is empty. Flits are written into the queues
-as follows.
+queue. When the queue is empty, the slot is an INIT while the link is in INIT
+and a NULL while it is UP or DOWN (see INIT and STATUS flits). Flits are
+written into the queues as follows.
 
 * A lane takes at most one write per cycle, in this order of priority: NAK,
   INIT, STATUS, replayed DATA, new DATA.
@@ -982,13 +984,37 @@ INIT and STATUS flits
 ~~~~~~~~~~~~~~~~~~~~~
 
 A side in INIT sends an INIT on every running lane on entry and then every
-INIT_PERIOD cycles, with sender-is-UP 0. An UP side sends INIT only as an
-answer, with sender-is-UP 1. The echo fields of every INIT carry the stored
-peer epoch and its valid bit.
+INIT_PERIOD cycles, with sender-is-UP 0. It also forms an INIT in every slot
+whose lane queue is empty, in place of a NULL, with the fields as they stand
+when the slot is formed. An UP side sends INIT only as an answer, with
+sender-is-UP 1. The echo fields of every INIT carry the stored peer epoch and
+its valid bit.
 
-A side sends STATUS on every running lane on entering INIT, on entering UP,
-every STATUS_PERIOD cycles and whenever its local lock mask changes. It sends
-none while DOWN.
+A side sends STATUS only while UP: on every running lane on entering UP, every
+STATUS_PERIOD cycles and whenever its local lock mask changes. It sends none
+while DOWN or in INIT.
+
+A side that is not UP therefore sends no flit from which its peer takes a mark
+or an ack, only INIT in INIT and NULL while DOWN. Its G and its delivered ack
+are the flushed 4095, and after rst_n its epoch is 0, which can be the epoch
+its UP peer still holds for it. Its NULL and STATUS flits would then be taken
+as current, and mark 4095 would pass every number of the peer's window from
+2048 up, so the peer would count them in CNT_LOST and NAK them. With the rule,
+the peer moves no mark and takes no ack from a side after its rst_n until the
+two have completed a new handshake, and it finds a number lost only through
+marks the far side sent while UP. A number the far side never sent is never
+counted in CNT_LOST or NAKed. The peer re-initializes on the first INIT it
+takes after its UP guard, because that INIT has no valid echo.
+
+The NULL flits of a DOWN side carry the new epoch, which the UP peer drops as
+stale. Every re-initialization is followed by INIT in every empty slot, and
+the peer re-initializes on those once its UP guard has ended, so the epoch of
+a DOWN side can equal the stored one only after four link soft resets of that
+side within one UP guard of the peer. That case is not covered.
+
+Both ends reset by rst_n, or both re-initialized, hold no UP state that could
+take a flushed mark. A link soft reset of one end moves its epoch, so its
+peer drops its flits as stale until it re-initializes on the new INIT.
 
 Guards
 ~~~~~~
@@ -1089,9 +1115,7 @@ The TX judges each peer ack A by d = (A - (O-1)) mod 4096.
 Acks arrive on different lanes and overtake each other, which is why an ack up
 to half the sequence space behind O-1 counts as older and not as an error.
 Only DATA and NAK can carry an error, because a side sends them only while UP.
-NULL and STATUS also leave a side that is in INIT, and after rst_n with an
-unchanged epoch the peer takes them as current while their ack is still
-4095, so an ordinary bring-up would otherwise count errors.
+NULL and STATUS acks are judged by the same table without the error count.
 
 Resequencer window
 ~~~~~~~~~~~~~~~~~~
@@ -1246,14 +1270,6 @@ It does not touch the registers, the counters, lane lock, the lane health
 counts or the FEC state, and it leaves an offered RX beat in place. Slots
 already formed before the flush are sent as formed.
 
-Open points
-~~~~~~~~~~~
-
-* The protocol model has a side in INIT form an INIT in place of a NULL in a
-  slot with nothing queued. The model adopts this as a precaution, since its
-  bounded run found no failure with NULLs allowed. The first release forms
-  NULLs there, and whether to adopt the rule is still open.
-
 Resets
 ------
 
@@ -1355,6 +1371,9 @@ Requests that meet
    * - Two good STATUS flits in one cycle
      - FAR_LANES takes the second in merge order (higher slot, then higher
        lane)
+   * - Two good INIT flits in one cycle
+     - the handshake takes the first in merge order (lower slot, then lower
+       lane), and the other is dropped without a count
    * - Ack timeout and a NAK record's number due for a read in the same cycle
      - O is read first, and the record's number waits a cycle
    * - NAK arriving with the NAK queue full
