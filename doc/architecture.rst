@@ -266,11 +266,20 @@ lc_link_up is high in state UP only. lc_epoch is our epoch, and lc_peer_epoch
 with lc_peer_epoch_valid is the stored peer epoch. lc_init_send pulses for one
 cycle to queue one INIT on every running lane, with lc_epoch,
 lc_init_echo_valid, lc_init_echo_epoch and lc_init_sender_up sampled at the
-pulse. lc_status_send pulses to queue one STATUS on every running lane with
-ex_local_locked and ex_local_healthy sampled at the pulse. The header epoch of
-every NULL and control flit is lc_epoch at the slot stage, which equals the
-sampled one because a flush empties the lane queues.
+pulse. lc_status_send pulses only in UP, to queue one STATUS on every running
+lane with ex_local_locked and ex_local_healthy sampled at the pulse. The header
+epoch of every NULL and control flit is lc_epoch at the slot stage, which
+equals the sampled one because a flush empties the lane queues.
+
+In INIT, a slot stage that finds its lane queue empty forms an INIT in place
+of the NULL. gfl_spray_ctrl builds its body and CRC from lc_epoch,
+lc_init_echo_valid and lc_init_echo_epoch as they stand, with sender-is-UP 0,
+and the slot stage stamps G, the ack and the epoch into it like any control
+flit. The fields are not the sampled ones of the last lc_init_send, which
+could still hold the epoch of a flushed session in the first cycles of INIT.
+
 ex_init_rx_valid pulses for every good received INIT with its payload fields.
+Of two good INIT flits in one cycle, the one on merge port 0 is taken.
 
 Events
 ~~~~~~
@@ -549,8 +558,10 @@ We size the queue from the merge's worst case:
 * At zero skew all eight lanes complete a flit in the same cycle. At two per
   cycle the last of them leaves in the fourth cycle, before any lane's next
   flit, so one entry would do.
-* Two DATA flits in one bank, two NAK flits or two INIT flits cannot pair. A
-  round of eight such flits takes eight cycles, and the two lanes served last
+* Two DATA flits in one bank or two NAK flits cannot pair. Two INIT flits
+  pair, and the classifier drops the one on port 1, because a side in INIT
+  fills every empty slot with INIT and eight lanes then deliver more than one
+  INIT per cycle. A round of eight flits that cannot pair takes eight cycles, and the two lanes served last
   still hold their flit when their next one is written six cycles after the
   first. The second entry covers this.
 

@@ -12,7 +12,8 @@ the Microarchitecture and Interface specification documents.
 
 A review of the second release's design (selective replay, replay on healthy
 lanes, live lane add and remove) gave rows 25 to 30, and the Murphi model of
-the selective replay pipeline gave rows 31 to 35. The figures in row 25 take the 1 us
+the selective replay pipeline gave rows 31 to 35. Row 36 was found by
+reasoning about resets and then reproduced in the link model. The figures in row 25 take the 1 us
 complete loop as 360 cycles and the 8 PAM4 lanes as 1.085 flits per cycle, so
 the 1022 flits the window admits last 942 cycles and a codeword is lost about
 every 922 cycles.
@@ -391,3 +392,20 @@ models outside CI.
      - Fixed by design. The margin is 2, the largest beat.
      - make model, top_dup_small_window (WINDOW 4)
      - in the suite
+   * - 36
+     - After rst_n of one end whose epoch stays equal to the one its UP peer
+       stored, the peer takes that end's NULL and STATUS flits as current.
+       Their mark is the flushed 4095, which passes every number of the
+       peer's window from 2048 up, so the peer counts those numbers in
+       CNT_LOST and NAKs them until its next INIT re-initializes it, for up to
+       about one INIT_PERIOD. The link model finds the case once it checks the
+       session of every mark and ack taken (INIT_INSTEAD_OF_NULL).
+     - minor
+     - Fixed by design. A side in INIT forms an INIT in every empty slot
+       instead of a NULL and sends STATUS only while UP, so the peer takes no
+       mark or ack from it. The merge lets two INIT flits pass in one cycle and
+       the classifier keeps the first, so the INIT flood of eight lanes does
+       not fill the RX lane queues.
+     - make model, gfl_spray_checker (a slot formed in INIT is an INIT),
+       gfl_link_ctrl_checker, top_rst_n_no_false_loss
+     - planned

@@ -47,6 +47,8 @@ peer session it paired with when it went UP. The properties are:
   an error;
 - a lane mark never moves backwards, and no NAK is sent while the first copy
   of the number is still queued behind the mark of an active lane;
+- an UP side takes a mark or an ack only from a flit of the peer session it
+  paired with;
 - holdoff bits are set only inside the TX window, and the resequencer holds
   nothing outside its window or while the side is not UP;
 - no state is stuck (rumur's stuck deadlock check).
@@ -74,15 +76,19 @@ What the model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The full state space exceeded 15 M states without finishing in five minutes,
-so the search is bounded at depth 20 (3.3 M states, under a minute on eight
-threads). Every counterexample below was found within that
-depth. The following are not modelled:
+so the search is bounded at depth 20. On eight threads the bounded search
+does not reach the same states in every run, and two runs of the present
+model gave 1.7 M and 3.9 M states in 90 s and 250 s, on a machine shared with
+other jobs. Every counterexample below was found within that depth. The
+following are not modelled:
 
 - liveness. Rumur's liveness check did not finish at this size, so the rules
   that exist only to avoid a hang (the echo check, answering by sender state,
   re-init on a wrong echo) are argued, not checked. A run with the echo check
   off reports no error;
-- STATUS flits, lane lock and its loss, and lane add and remove;
+- STATUS flits, lane lock and its loss, and lane add and remove. STATUS
+  carries a mark and an ack like a NULL, and the RTL sends it only while UP,
+  so the NULL rule of rule 2 covers it;
 - selective replay, which the link model replaces by go-back replay (the
   replay pipeline model has it);
 - RX backpressure, since the RX client takes a flit as soon as it is in
@@ -260,7 +266,8 @@ Rules decided
 These are the rules the models settled. The Interface specification (Link
 protocol) takes them over with two differences. The RX does not know W, so
 rules 8 and 9 use 1024 in its place. The first release does not build the
-INIT in place of NULL of rule 2, which stays an open point there. Rules 16 to
+INIT in place of NULL of rule 2. The RTL now builds it, and sends STATUS
+only while UP for the same reason. Rules 16 to
 19 settle what the Interface specification (TX client, Replay) leaves open:
 which N the replay checks use, a new check for a read that waits, the N that
 the tready register sees and the order of a holdoff clear and set.
@@ -270,8 +277,8 @@ the tready register sees and the order of a holdoff clear and set.
 #. A side in INIT sends INIT on its lanes at a set rate and, in a slot with
    nothing queued, forms INIT instead of NULL. A NULL from a side in INIT
    would carry the ack and mark of flushed state to a peer that may still
-   hold the same epoch. The bounded run found no failure with NULLs allowed
-   (``INIT_INSTEAD_OF_NULL``), so this rule is a precaution. The side stores
+   hold the same epoch, which the run with NULLs allowed shows
+   (``INIT_INSTEAD_OF_NULL``, counterexamples below). The side stores
    the epoch of every INIT it takes and sets echo-valid. It goes UP on an
    INIT whose echo is valid and equals its own epoch.
 #. After every re-initialization (``rst_n``, link soft reset or a protocol
@@ -341,8 +348,8 @@ Counterexamples
 ---------------
 
 Each of these is covered by a top-level test, listed with it in rows 17 to 24
-of the Design review. The switch named with it in the model restores the old
-rule. The last two were found by the first release's model of the go-back
+and 36 of the Design review. The switch named with it in the model restores
+the old rule. The last two were found by the first release's model of the go-back
 replay path, which the replay pipeline model has replaced, so
 ``DROP_COVERED`` is no longer in the model. Their rule lives on as rule 17.
 The replay pipeline model's own cases are listed with it above.
@@ -381,6 +388,11 @@ The replay pipeline model's own cases are listed with it above.
        sequence space past the old mark.
      - mark compared across a wrap
      - timing assumption, every lane sends a slot per codeword
+   * - A goes UP with B's epoch 0 and sends DATA 0. B is reset by ``rst_n``,
+       keeps epoch 0 and forms a NULL while in INIT. A, still UP, takes the
+       NULL's flushed mark and ack as current (``INIT_INSTEAD_OF_NULL``).
+     - marks and acks of a flushed session taken, so false losses and NAKs
+     - INIT in place of NULL, STATUS only while UP (rule 2)
    * - A replay request waits behind a stalled read while the window moves a
        whole lap, and its number becomes valid again.
      - replay of the wrong lap

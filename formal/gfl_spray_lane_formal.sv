@@ -66,6 +66,8 @@ module gfl_spray_lane_formal (
       .nak_flit        (nak_flit),
       .init_flit       (init_flit),
       .status_flit     (status_flit),
+      .fill_init       (1'b0),
+      .fill_flit       ({GFL_FLIT_W{1'b0}}),
       .data_write      (data_write),
       .data_select     (data_select),
       .first_flit      (first_flit),

@@ -445,6 +445,7 @@ begin
   if f.epoch != side[s].peer_epoch then
     return;
   end;
+  assert f.age = side[s].pair_age "mark or ack taken from another peer session";
   side[s].peer_confirmed := true;
 
   take_ack(s, f.ack);

@@ -134,9 +134,11 @@ module gfl_link_ctrl (
   wire answer_wanted = answer_due_q || answer_init;
   wire init_send = !hold && init_due && (in_init || (in_up && answer_wanted));
 
+  // STATUS leaves only an UP side. Out of UP its mark and ack are the flushed
+  // 4095, which a peer still UP with our old epoch would take as current.
   wire status_due = (status_timer_q >= cfg_status_period);
   wire locked_changed = (ex_local_locked != local_locked_q);
-  wire status_send = !hold && !in_down && (status_due || locked_changed);
+  wire status_send = !hold && in_up && (status_due || locked_changed);
 
   // STATE MACHINE
   always @(posedge clk or negedge rst_n) begin
@@ -193,7 +195,7 @@ module gfl_link_ctrl (
 
   // INIT AND STATUS SCHEDULE
   // Both timers are parked at full scale outside INIT and UP, so the first
-  // cycle of INIT (and of UP for STATUS) sends at once.
+  // cycle of INIT sends an INIT and the first cycle of UP a STATUS.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       init_timer_q   <= TIMER_FULL;

@@ -195,7 +195,7 @@ module gfl_rx_check (
   end
 
   // NAK RECORDS
-  // The merge lets at most one NAK and one INIT through per cycle.
+  // The merge lets at most one NAK through per cycle.
   reg nak_rx_valid_q;
   reg [GFL_SEQ_W-1:0] nak_rx_base_q;
   reg [GFL_NAK_MAP_W-1:0] nak_rx_map_q;
@@ -220,6 +220,7 @@ module gfl_rx_check (
   end
 
   // INIT CONTENTS
+  // Of two INIT flits in one cycle the first port is kept.
   reg init_rx_valid_q;
   reg [GFL_EPOCH_W-1:0] init_rx_epoch_q;
   reg init_rx_echo_valid_q;

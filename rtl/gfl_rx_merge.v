@@ -33,7 +33,6 @@ module gfl_rx_merge #(
   // HEAD FIELDS
   wire [NL-1:0] head_data;
   wire [NL-1:0] head_nak;
-  wire [NL-1:0] head_init;
   wire [GFL_BANK_W-1:0] head_bank[0:NL-1];
   wire [NL-1:0] request[0:GFL_FLITS_PER_CW-1];  // by slot, then lane
 
@@ -47,7 +46,6 @@ module gfl_rx_merge #(
 
       assign head_data[head] = (flit_type == GFL_TYPE_DATA);
       assign head_nak[head]  = (flit_type == GFL_TYPE_NAK);
-      assign head_init[head] = (flit_type == GFL_TYPE_INIT);
       assign head_bank[head] = head_flit[BASE+GFL_HDR_SEQ_LSB+:GFL_BANK_W];
 
       for (slot = 0; slot < GFL_FLITS_PER_CW; slot = slot + 1) begin : g_slot
@@ -59,8 +57,11 @@ module gfl_rx_merge #(
   endgenerate
 
   // PAIRING
-  // Two DATA flits must differ in bank, and NAK and INIT leave at most one
-  // per cycle because their outputs have a single port.
+  // Two DATA flits must differ in bank, and NAK leaves at most one per cycle
+  // because its output has a single port. Two INIT flits do pair and the
+  // classifier keeps the first, since a side in INIT fills every empty slot
+  // with INIT, more than one per cycle over eight lanes. The handshake loses
+  // no more by the drop than by a lost codeword.
   reg [NL-1:0] pairs[0:NL-1];
   integer lane_a;
   integer lane_b;
@@ -70,7 +71,7 @@ module gfl_rx_merge #(
       for (lane_b = 0; lane_b < NL; lane_b = lane_b + 1) begin
         pairs[lane_a][lane_b] = (lane_a != lane_b)
             && !(head_data[lane_a] && head_data[lane_b] && head_bank[lane_a] == head_bank[lane_b])
-            && !(head_nak[lane_a] && head_nak[lane_b]) && !(head_init[lane_a] && head_init[lane_b]);
+            && !(head_nak[lane_a] && head_nak[lane_b]);
       end
     end
   end

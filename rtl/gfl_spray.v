@@ -131,6 +131,8 @@ module gfl_spray #(
   wire [      GFL_FLIT_W-1:0] nak_flit;
   wire [      GFL_FLIT_W-1:0] init_flit;
   wire [      GFL_FLIT_W-1:0] status_flit;
+  wire                        fill_init;
+  wire [      GFL_FLIT_W-1:0] fill_flit;
   wire [              NL-1:0] ctrl_busy;
   wire [              NL-1:0] ctrl_busy_next;
 
@@ -229,6 +231,8 @@ module gfl_spray #(
       .nak_flit          (nak_flit),
       .init_flit         (init_flit),
       .status_flit       (status_flit),
+      .fill_init         (fill_init),
+      .fill_flit         (fill_flit),
       .sp_ev_nak_tx      (sp_ev_nak_tx)
   );
 
@@ -250,6 +254,8 @@ module gfl_spray #(
           .nak_flit        (nak_flit),
           .init_flit       (init_flit),
           .status_flit     (status_flit),
+          .fill_init       (fill_init),
+          .fill_flit       (fill_flit),
           .data_write      (data_write[lane]),
           .data_select     (data_select[lane]),
           .first_flit      (first_flit),

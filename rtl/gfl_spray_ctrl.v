@@ -30,6 +30,8 @@ module gfl_spray_ctrl #(
     nak_flit,
     init_flit,
     status_flit,
+    fill_init,
+    fill_flit,
     sp_ev_nak_tx
 );
 
@@ -69,6 +71,8 @@ module gfl_spray_ctrl #(
   output wire [GFL_FLIT_W-1:0] nak_flit;
   output wire [GFL_FLIT_W-1:0] init_flit;
   output wire [GFL_FLIT_W-1:0] status_flit;
+  output wire fill_init;  // a slot with nothing queued is an INIT
+  output wire [GFL_FLIT_W-1:0] fill_flit;
   output wire sp_ev_nak_tx;
 
   reg     [NL-1:0] room;
@@ -252,6 +256,23 @@ module gfl_spray_ctrl #(
   assign nak_flit = {nak_crc, nak_payload, NAK_HDR_HIGH, lane_mark};
   assign init_flit = {init_crc, init_payload, INIT_HDR_HIGH, lane_mark};
   assign status_flit = {status_crc, status_payload, STATUS_HDR_HIGH, lane_mark};
+
+  // EMPTY SLOTS
+  // In INIT an empty slot is an INIT with the fields of this cycle, never a
+  // NULL, whose flushed mark and ack a peer still UP with our epoch after
+  // rst_n would take as current. Fields sampled at an older pulse could
+  // carry the epoch of a session already flushed. UP and DOWN form NULLs.
+  wire [INIT_FIELDS_W-1:0] fill_fields = {1'b0, lc_init_echo_epoch, lc_init_echo_valid, lc_epoch};
+  wire [GFL_PAYLOAD_W-1:0] fill_payload = {{(GFL_PAYLOAD_W - INIT_FIELDS_W) {1'b0}}, fill_fields};
+  wire [GFL_CRC_W-1:0] fill_crc;
+
+  gfl_crc32 u_fill_crc (
+      .data({fill_payload, INIT_HDR_HIGH, SEQ_ZERO}),
+      .crc (fill_crc)
+  );
+
+  assign fill_init = !lc_init_sender_up && !lc_flush;
+  assign fill_flit = {fill_crc, fill_payload, INIT_HDR_HIGH, SEQ_ZERO};
 
   // EVENTS
   reg ev_nak_tx_q;

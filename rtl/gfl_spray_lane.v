@@ -13,6 +13,8 @@ module gfl_spray_lane (
     nak_flit,
     init_flit,
     status_flit,
+    fill_init,
+    fill_flit,
     data_write,
     data_select,
     first_flit,
@@ -45,6 +47,8 @@ module gfl_spray_lane (
   input wire [GFL_FLIT_W-1:0] nak_flit;
   input wire [GFL_FLIT_W-1:0] init_flit;
   input wire [GFL_FLIT_W-1:0] status_flit;
+  input wire fill_init;  // an empty slot is an INIT, not a NULL
+  input wire [GFL_FLIT_W-1:0] fill_flit;
   input wire data_write;
   input wire data_select;  // 1 takes the second flit
   input wire [GFL_FLIT_W-1:0] first_flit;
@@ -133,15 +137,19 @@ module gfl_spray_lane (
   // STAMPING
   // Stored flits carry ack 0 and replay 0, and control flits were checked
   // with seq and epoch 0, so the CRC is corrected for exactly the fields
-  // set here. A NULL starts from the all-zero flit.
+  // set here. A NULL starts from the all-zero flit, an INIT in an empty slot
+  // from the fill flit.
   wire take = slot_take_q && !lc_flush;
+  wire fill = !take && fill_init;
   wire [GFL_FLIT_W-1:0] entry_flit = entry_flit_q[slot_ptr_q];
+  wire [GFL_FLIT_W-1:0] empty_flit = fill ? fill_flit :
+      {GFL_CRC_ZERO, {(GFL_FLIT_W - GFL_CRC_W) {1'b0}}};
+  wire [GFL_FLIT_W-1:0] base_flit = take ? entry_flit : empty_flit;
   wire is_data = take && entry_data_q[slot_ptr_q];
   wire is_replay = take && entry_replay_q[slot_ptr_q];
-  wire [GFL_HDR_W-1:0] base_hdr = take ? entry_flit[0+:GFL_HDR_W] : {GFL_HDR_W{1'b0}};
-  wire [GFL_PAYLOAD_W-1:0] payload = take ? entry_flit[GFL_PAYLOAD_LSB+:GFL_PAYLOAD_W] :
-      {GFL_PAYLOAD_W{1'b0}};
-  wire [GFL_CRC_W-1:0] base_crc = take ? entry_flit[GFL_CRC_LSB+:GFL_CRC_W] : GFL_CRC_ZERO;
+  wire [GFL_HDR_W-1:0] base_hdr = base_flit[0+:GFL_HDR_W];
+  wire [GFL_PAYLOAD_W-1:0] payload = base_flit[GFL_PAYLOAD_LSB+:GFL_PAYLOAD_W];
+  wire [GFL_CRC_W-1:0] base_crc = base_flit[GFL_CRC_LSB+:GFL_CRC_W];
   wire [GFL_SEQ_W-1:0] null_mark = lc_flush ? GFL_SEQ_NONE : lane_mark;
   wire [GFL_SEQ_W-1:0] mark = take ? base_hdr[GFL_HDR_SEQ_LSB+:GFL_SEQ_W] : null_mark;
   wire [GFL_SEQ_W-1:0] fold_seq = is_data ? {GFL_SEQ_W{1'b0}} : mark;
@@ -168,7 +176,7 @@ module gfl_spray_lane (
     if (!rst_n) begin
       slot_valid_q <= 1'b0;
     end else begin
-      slot_valid_q <= slot_req_q && take;
+      slot_valid_q <= slot_req_q && (take || fill);
     end
   end
 

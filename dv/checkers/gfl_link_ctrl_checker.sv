@@ -96,6 +96,10 @@ module gfl_link_ctrl_checker (
   assert property (@(posedge clk) disable iff (!rst_n) lc_status_send |-> !flush_q)
   else $error("STATUS requested while flushing");
 
+  // Out of UP our mark and ack are the flushed ones, so no STATUS leaves
+  assert property (@(posedge clk) disable iff (!rst_n) lc_status_send |-> lc_link_up)
+  else $error("STATUS requested outside UP");
+
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {lc_link_state, lc_flush, lc_epoch, lc_init_send, lc_status_send}
   ))

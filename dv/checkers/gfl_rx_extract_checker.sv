@@ -137,6 +137,10 @@ module gfl_rx_extract_checker #(
     input logic [1:0] ex_peer_ack_valid,
     input logic ex_nak_rx_valid,
     input logic ex_init_rx_valid,
+    input logic [1:0] ex_init_rx_epoch,
+    input logic ex_init_rx_echo_valid,
+    input logic [1:0] ex_init_rx_echo_epoch,
+    input logic ex_init_rx_sender_up,
     input logic ex_nak_req_valid,
     input logic sp_nak_req_ready,
     input logic [11:0] ex_nak_req_base,
@@ -177,11 +181,6 @@ module gfl_rx_extract_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       s1_valid == 2'b11 |-> !(type_first == 3'd2 && type_second == 3'd2))
   else $error("two NAK flits merged in one cycle");
-
-  a_merge_single_init :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s1_valid == 2'b11 |-> !(type_first == 3'd4 && type_second == 3'd4))
-  else $error("two INIT flits merged in one cycle");
 
   a_merge_port_order :
   assert property (@(posedge clk) disable iff (!rst_n) s1_valid[1] |-> s1_valid[0])
@@ -293,6 +292,13 @@ module gfl_rx_extract_checker #(
   a_init_good :
   assert property (@(posedge clk) disable iff (!rst_n) ex_init_rx_valid == init_q)
   else $error("INIT record differs from the good INIT flits");
+
+  // Two INIT flits can merge in one cycle, and the first port is kept
+  a_init_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      allow_init[0] |=> {ex_init_rx_sender_up, ex_init_rx_echo_epoch, ex_init_rx_echo_valid,
+                         ex_init_rx_epoch} == $past(flit_first[37:32]))
+  else $error("INIT record does not carry the first port's INIT");
 
   // LANE MARKS
   // A mark changes only through an update for its own lane in the cycle

@@ -30,6 +30,7 @@ module gfl_spray_checker #(
     input wire [          511:0] ex_nak_req_map,
     input wire [  NUM_LANES-1:0] enc_slot_req,
     input wire [  NUM_LANES-1:0] sp_slot_valid,
+    input wire [ NUM_LANES*1024-1:0] sp_slot_flit,
     input wire [NUM_LANES*2-1:0] lane_count,
     input wire [  NUM_LANES-1:0] lane_running,
     input wire [  NUM_LANES-1:0] ctrl_busy,
@@ -191,6 +192,32 @@ module gfl_spray_checker #(
 
   assert property (@(posedge clk) disable iff (!rst_n) second_new && !first_new |-> first_replay)
   else $error("second write is new while the first is neither new nor a replay");
+
+  // NOTHING WITH A MARK OUTSIDE UP
+  // A slot formed in INIT is an INIT, queued or in place of a NULL, and
+  // STATUS is queued only while UP. The slot stage forms the flit in the
+  // cycle after the framer's request and presents it one cycle later.
+  logic [NL-1:0] slot_req_p;
+  logic [NL-1:0] slot_in_init_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_req_p     <= '0;
+      slot_in_init_q <= '0;
+    end else begin
+      slot_req_p     <= enc_slot_req;
+      slot_in_init_q <= slot_req_p & {NL{!lc_link_up && !lc_flush}};
+    end
+  end
+
+  for (genvar lane = 0; lane < NL; lane++) begin : g_init_slot
+    assert property (@(posedge clk) disable iff (!rst_n)
+        slot_in_init_q[lane] |-> sp_slot_valid[lane] && sp_slot_flit[lane*1024+24+:3] == 3'd4)
+    else $error("lane %0d formed a slot of type %0d in INIT", lane, sp_slot_flit[lane*1024+24+:3]);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) write_status != '0 |-> lc_link_up)
+  else $error("STATUS queued outside UP");
 
   // LANE RULES
   // Eligibility is worked out here from the previous cycle's registers and

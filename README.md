@@ -97,7 +97,7 @@ test, Verilator 5.052), except where the row says otherwise.
 | cover points and bins of the test plan | all hit | 287 of 290, 3 known misses | make coverage |
 | formal proofs | all pass | 3 of 6 pass (link_ctrl and spray_lane unbounded, rs_dec bounded at depth 28), 3 known issues | make formal |
 | mutants of the FEC units, run in CI | all killed or waived | 9 killed, 1 waived (M13) | make mutants |
-| protocol models | no error | link: 3.26 M states to depth 20, replay pipeline: 895,004 states, full, in about 180 s | make model (run once, not in CI) |
+| protocol models | no error | link: 1.69 M and 3.91 M states to depth 20 in two runs, replay pipeline: 895,004 states, full, in about 180 s | make model (run once, not in CI) |
 
 The goodput spread over seeds 1 to 3 is in doc/test_plan.rst. Seed 1 is the
 one CI runs.
@@ -173,10 +173,8 @@ have not checked which delays those arcs get at BC.
 - Three cover points of the test plan are not hit (dv/coverage/known_misses.txt): an ack and a NAK for the same number in one cycle, a flit dropped for a CRC error (which needs a miscorrected codeword), and the ack timeout's read of O meeting a scanned candidate.
 - The RX lane queues are two flits deep. They hold when the merge can pair flits and for up to four slot rounds in a row in which every lane holds a flit that cannot pair (DATA of one bank, NAK or INIT), but not for longer runs, such as the INIT flood above or DATA of one bank on seven or eight lanes (doc/architecture.rst, RX lane assembly and queues). The bound checker's a_no_overflow reports such a case.
 - STATUS flits carry no order, so a STATUS overtaken by an older copy on a slower lane can leave FAR_LANES stale until the next STATUS (Design review row 30, no test). This belongs with lane health in the third release.
-- After rst_n of one end with an unchanged epoch, the UP peer takes that end's NULL and STATUS marks (4095) as current until the next INIT re-initializes it, which can count numbers in CNT_LOST and send NAKs for them for up to about one INIT_PERIOD. Found by reasoning, no test.
 - The five counterexamples of the replay pipeline model (Design review rows 31 to 35) are fixed by design and checked by the model and the bound checkers, but rows 31 to 34 have no directed top-level test.
 - The link model is searched to a depth of 20 rules, not exhaustively, and checks no liveness. The replay pipeline model leaves out the output queue, stale acks and the ack timer's count (doc/protocol_model.rst).
-- The protocol model's precaution of sending INIT instead of NULL in empty slots while in INIT is not built; the bounded model found no failure without it.
 - Mutant M13 (aligner) survives its test and is waived as equivalent by reasoning, not by an eqy proof.
 - The mutants of the units tested at the top level (sprayer, replay buffer, extractor, resequencer, registers, link control, 21 rows) have not been run. Each needs its own build of the top-level testbench, about 2.5 GB per compiler job and several minutes, so they are not in CI and those units' mutant shares are unmet. Mutants M06, M07, M20, M23 and M28 left the table because their lines were rewritten.
 - Three formal proofs fail (formal/known_failures.txt): reseq_window and reseq_data no longer elaborate, because their harness reads a resequencer register (out_shown_q) that went when the client port was made to leave straight from flops, and spray_ingress fails in its base case, because its harness leaves the new early warnings of a re-initialization (cfg_link_rst_set, lc_reinit_next) unconnected. Their harnesses need those inputs constrained as the link_ctrl harness does. The properties' SVA twins in the bound checkers pass in every top-level test.
