@@ -12,6 +12,8 @@ module gfl_spray_lane_formal_checker (
     input logic [1023:0] nak_flit,
     input logic [1023:0] init_flit,
     input logic [1023:0] status_flit,
+    input logic fill_init,
+    input logic [1023:0] fill_flit,
     input logic [1023:0] first_flit,
     input logic [1023:0] second_flit,
     input logic [1:0] queue_count,
@@ -37,6 +39,9 @@ module gfl_spray_lane_formal_checker (
   logic [PAYLOAD_W-1:0] stage1_payload_q;
   logic stage2_valid_q;
   logic [PAYLOAD_W-1:0] stage2_payload_q;
+  logic stage1_req_q;
+  logic stage2_fill_q;  // an INIT in place of a NULL
+  logic [PAYLOAD_W-1:0] fill_payload_q;
 
   wire pop = enc_slot_req && (count_q != 2'd0 || write);
   wire [PAYLOAD_W-1:0] head_payload = (count_q != 2'd0) ? entry_q[head_q] :
@@ -46,6 +51,7 @@ module gfl_spray_lane_formal_checker (
     if (write && !clear) entry_q[head_q^count_q[0]] <= offered[PAYLOAD_LSB+:PAYLOAD_W];
     stage1_payload_q <= head_payload;
     stage2_payload_q <= stage1_payload_q;
+    fill_payload_q   <= fill_flit[PAYLOAD_LSB+:PAYLOAD_W];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -54,6 +60,8 @@ module gfl_spray_lane_formal_checker (
       count_q        <= 2'd0;
       stage1_valid_q <= 1'b0;
       stage2_valid_q <= 1'b0;
+      stage1_req_q   <= 1'b0;
+      stage2_fill_q  <= 1'b0;
     end else begin
       if (clear) begin
         head_q  <= 1'b0;
@@ -64,6 +72,8 @@ module gfl_spray_lane_formal_checker (
       end
       stage1_valid_q <= pop && !clear;
       stage2_valid_q <= stage1_valid_q && !lc_flush;
+      stage1_req_q   <= enc_slot_req;
+      stage2_fill_q  <= stage1_req_q && !(stage1_valid_q && !lc_flush) && fill_init;
     end
   end
 
@@ -80,11 +90,17 @@ module gfl_spray_lane_formal_checker (
   assert property (@(posedge clk) disable iff (!rst_n) queue_count == count_q && count_q <= 2'd2);
 
   a_formal_slot_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) sp_slot_valid == stage2_valid_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sp_slot_valid == (stage2_valid_q || stage2_fill_q));
 
   a_formal_slot_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sp_slot_valid |-> sp_slot_flit[PAYLOAD_LSB+:PAYLOAD_W] == stage2_payload_q);
+      stage2_valid_q |-> sp_slot_flit[PAYLOAD_LSB+:PAYLOAD_W] == stage2_payload_q);
+
+  // An empty slot in INIT carries the fill flit of its forming cycle
+  a_fill_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage2_fill_q |-> sp_slot_flit[PAYLOAD_LSB+:PAYLOAD_W] == fill_payload_q);
 
 endmodule
 
