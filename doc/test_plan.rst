@@ -71,11 +71,19 @@ Selective replay is predicted as follows.
 * A number whose first transmission was destroyed, and which no good copy
   reached within 300 cycles of the loss, must be named by a NAK and must be
   replayed.
-* A NAK bit that reached the TX intact allows one replay of its number,
-  seen on the lanes within 2,500 cycles after the NAK arrived. NAKs for the
-  same number that arrive before that replay is seen are merged into it, as
-  holdoff does, which also covers the second copy of every NAK. The 2,500
-  cycles cover a full NAK record queue scanned one number per cycle.
+* A NAK bit that reached the TX intact allows one replay round (two copies)
+  of its number, seen on the lanes at least 30 cycles and at most 2,500
+  cycles after the NAK arrived. The 2,500 cycles cover a full NAK record
+  queue scanned one number per cycle. Rounds use the NAKs of a number in
+  arrival order, as the record queue does, so a round also uses up every
+  older NAK of its number.
+* A round that starts within HOLDOFF_PERIOD of the previous round of the
+  same number was read inside that round's holdoff, and only the ack
+  timeout, which ignores holdoff, can explain it. The model sees a read only
+  when its first copy leaves a lane, so it shortens the holdoff by 200
+  cycles for the spread of that delay. At HOLDOFF_PERIOD 256 this catches a
+  second round started by the twin of a NAK. At HOLDOFF_PERIOD 1 every NAK
+  whose arrival finds the holdoff expired starts a round of its own.
 * Every replay is placed twice, so a second copy of the same number is
   allowed within 300 cycles of the first.
 * The model follows O from the acks that reached the TX. A replay that no NAK
@@ -94,8 +102,8 @@ and per lane LANE_CNT_UNCORR, LANE_CNT_CORRECTED and LANE_TX_DATA, since the
 lane model knows every error it injected and puts at most 15 into a codeword
 it means to be correctable. LANE_TX_DATA of lane l is the number of DATA flits,
 first transmissions and replays, that the lane stream carried, and tests clear
-and read it with no traffic in flight. CNT_NAK_DROP must be 0, since no test
-yet fills the NAK queue. The other counters are checked against bounds:
+and read it with no traffic in flight. CNT_NAK_DROP must be 0 in every test
+but top_nak_queue_full, which fills the NAK queue on purpose. The other counters are checked against bounds:
 
 * CNT_ACK_TIMEOUT from the replays that only the ack timeout explains up to
   the lost NAKs and replays plus one, and 0 in runs without lost codewords,
@@ -237,8 +245,16 @@ Top-level tests
      - 2
      - see Measured targets
      - goodput with errors at the 1 us loop at least 98% of error-free,
-       error-free within 2% of the lane capacity at every loop in range, lane
-       shares
+       error-free within 2% of the lane capacity at the shortest, 1 us and
+       2 us loops, lane shares
+   * - top_goodput_rt1
+     - 2
+     - see Measured targets, lane delay 180 cycles
+     - figures reported, lane shares
+   * - top_goodput_rt2
+     - 2
+     - see Measured targets, lane delay 360 cycles
+     - figures reported, lane shares
    * - top_goodput_mix
      - 3
      - see Measured targets
@@ -358,6 +374,14 @@ Top-level tests
        then by a LANE_RST pulse of 20 cycles, under full load (row 29)
      - no DATA or replay on lane 2 before FAR_LANES has shown it unlocked
        and locked again, the lane carrying DATA afterwards, no ack timeout
+   * - top_rst_n_no_false_loss
+     - 3
+     - 1,700 flits from A delivered, so that E at B is past 1024, then rst_n
+       of A alone while B sends 9,000 flits, with A's epoch 0 equal to the
+       one B holds, and 3,000 flits from A once the link is back
+     - B stays UP until A has sent an INIT, B's CNT_LOST and CNT_NAK_TX
+       zero and no NAK flit on B's lanes over both sessions, B's CNT_REINIT
+       one, the link back UP, delivery guarantee
 
 The release column gives the release whose feature or target the test
 proves. Every test in the table is in the suite (dv/tb/tests.mk) and runs on
@@ -732,18 +756,26 @@ drops those whose flit was replayed, and prints the others and their
 mean. The probe runs with the test's own errors on the lanes, so
 correcting codewords add their decode latency to the loop.
 
-top_goodput runs eight PAM4 lanes with skew up to 8 beats, STATUS_PERIOD at
-its reset value of 1024 and random symbol errors on every lane, which make
-one codeword in 200 uncorrectable and half of the others correctable. The
-test searches the lane delay that gives a loop of 360 cycles (1 us) within 4
-cycles, and likewise 720 cycles (2 us), and it probes the loop at a lane delay
-of one cycle, which is the shortest loop the link can have. The lane delay
-only grows during the test, from the shortest loop to the 2 us lane round
-trip. After every change the test waits until each lane model's delay line
-holds no more beats than the new delay, because the lane model delivers at
-most one beat per cycle and drains a cut delay over thousands of cycles,
-during which the loop is longer than the delay says. Both directions
-are then fully loaded with RX clients always ready. At each lane delay
+The goodput readings are split over three tests, which run in parallel under
+make test. Each brings the link up alike, with eight PAM4 lanes, skew up to 8
+beats, STATUS_PERIOD at its reset value of 1024 and random symbol errors on
+every lane, which make one codeword in 200 uncorrectable and half of the
+others correctable.
+
+* top_goodput probes the loop at a lane delay of one cycle, which is the
+  shortest loop the link can have, and searches the lane delays that give a
+  loop of 360 cycles (1 us) and of 720 cycles (2 us), each within 4 cycles.
+* top_goodput_rt1 probes the loop at a lane delay of 180 cycles (1 us of
+  lane round trip).
+* top_goodput_rt2 probes the loop at a lane delay of 360 cycles (2 us of
+  lane round trip).
+
+The lane delay only grows during a test. After every change the test waits
+until each lane model's delay line holds no more beats than the new delay,
+because the lane model delivers at most one beat per cycle and drains a cut
+delay over thousands of cycles, during which the loop is longer than the
+delay says. Both directions are then fully loaded with RX clients always
+ready. At each lane delay
 goodput is measured as the flits delivered per cycle at each RX client over
 a window that starts once the link has settled:
 
@@ -755,10 +787,10 @@ a window that starts once the link has settled:
 NAK_PERIOD is 1024 at every loop up to 424 cycles and 2048 above, so that it
 exceeds the loop with room for twice HOLDOFF_PERIOD (256).
 
-The with-errors figure is measured at the 1 us loop and at 1 us and 2 us of
-lane round trip (lane delays of 180 and 360 cycles). The error-free figure is
-measured at each of these and at the 2 us and shortest loops. The test fails
-when, in either direction:
+The with-errors figure is measured at the 1 us loop (top_goodput) and at 1 us
+and 2 us of lane round trip (top_goodput_rt1 and top_goodput_rt2). The
+error-free figure is measured at each of these and at the 2 us and shortest
+loops (top_goodput). top_goodput fails when, in either direction:
 
 * goodput with errors at the 1 us loop is below 98% of the error-free figure,
 * the error-free figure at the 1 us, 2 us or shortest loop is below 98% of
@@ -768,7 +800,7 @@ The specified range starts at 200 ns (72 cycles), which is shorter than the
 link's own share of the loop, so its low end is measured at the shortest loop
 the link has. The lane round trip figures are printed beside the window bound
 min(C, W / L), where W is the window and L the loop probed at that lane
-delay, and are not checked. The test prints a MEASURE line for every loop,
+delay, and are not checked. Each test prints a MEASURE line for every loop,
 lane delay and goodput, the uncorrectable codewords of each window, and the
 ratios.
 

@@ -474,6 +474,7 @@ class gfl_tb_env;
       model[d].epoch = int'(status[d][GFL_LS_EPOCH_LSB+:2]);
       model[d].epoch_known = 1'b1;
       model[d].ack_timeout = ack_timeout;
+      model[d].holdoff_period = holdoff_period;
       model[d].anchor_o(cycle);
     end
   endtask

@@ -54,12 +54,23 @@ class gfl_tb_dir_model;
   longint other_per_lane[8];  // NAK, STATUS and INIT
 
   // SELECTIVE REPLAY
-  // A NAK bit that reached this sender intact allows one replay of its
-  // number. NAKs for the same number that arrive before that replay is seen
-  // are merged into it, as holdoff does. The ack timeout may replay O alone,
-  // and O is followed from the acks this sender was given.
-  longint credit_last[longint];  // arrival of the newest NAK naming the number
-  longint credit_life;
+  // Every NAK bit that reaches this sender intact can start one replay
+  // round (two copies) of its number, and rounds use the NAKs in arrival
+  // order, as the record queue does. A round read inside the holdoff of the
+  // previous round of its number needs the ack timeout, which ignores
+  // holdoff. The model sees a read only when its first copy leaves a lane,
+  // so the holdoff is shortened by the spread of that delay. The ack timeout
+  // may replay O alone, and O is followed from the acks this sender was
+  // given.
+  longint nak_arrivals[longint][$];  // NAKs naming the number, not yet used by a round
+  longint round_last[longint];  // first copy of the newest round of the number
+  longint credit_life;  // oldest NAK that can still start a round
+  longint nak_to_lane_min;  // NAK arrival to the first copy on a lane
+  longint read_spread;  // spread of the replay read to lane delay
+  longint holdoff_period;
+  longint nak_gap_min;  // shortest NAK to first copy seen
+  longint nak_gap_max;
+  longint held_rounds;  // rounds inside the holdoff, left to the ack timeout
   longint pair_first[longint];  // first copy of a replay placed twice
   longint nak_named[longint];  // first cycle a NAK for the number left the far RX
   longint acked;  // newest peer ack given to this sender
@@ -79,6 +90,10 @@ class gfl_tb_dir_model;
     highest_first = -1;
     acked = -1;
     credit_life = 2500;
+    nak_to_lane_min = 30;
+    read_spread = 200;
+    holdoff_period = 256;
+    nak_gap_min = -1;
     ack_timeout = 8192;
     foreach (last_first[l]) begin
       last_first[l] = -1;
@@ -247,6 +262,9 @@ class gfl_tb_dir_model;
 
   // REPLAY PREDICTION
   function void anchor_o(longint cycle);
+    nak_arrivals.delete();
+    round_last.delete();
+    pair_first.delete();
     o_value.delete();
     o_since.delete();
     o_until.delete();
@@ -277,9 +295,34 @@ class gfl_tb_dir_model;
     if (!anchored) return;
     for (int i = 0; i < 512; i++) begin
       if (flit.payload[32+i]) begin
-        credit_last[unwrap(base + 12'(i))] = cycle;
+        longint index = unwrap(base + 12'(i));
+        while (nak_arrivals[index].size() > 0 && nak_arrivals[index][0] < cycle - credit_life) begin
+          void'(nak_arrivals[index].pop_front());
+        end
+        nak_arrivals[index].push_back(cycle);
       end
     end
+  endfunction
+
+  // Takes the oldest NAK that can have started a round whose first copy
+  // left at cycle, with every older NAK of the number, and reports whether
+  // there was one. The older NAKs were read before it or held off.
+  function bit take_round_nak(longint index, longint cycle);
+    int found = -1;
+    longint gap;
+    if (!nak_arrivals.exists(index)) return 1'b0;
+    foreach (nak_arrivals[index][i]) begin
+      if (nak_arrivals[index][i] < cycle - credit_life) continue;
+      if (nak_arrivals[index][i] > cycle - nak_to_lane_min) break;
+      found = i;
+      break;
+    end
+    if (found < 0) return 1'b0;
+    gap = cycle - nak_arrivals[index][found];
+    if (nak_gap_min < 0 || gap < nak_gap_min) nak_gap_min = gap;
+    if (gap > nak_gap_max) nak_gap_max = gap;
+    for (int i = 0; i <= found; i++) void'(nak_arrivals[index].pop_front());
+    return 1'b1;
   endfunction
 
   // O held for the ack timeout can be replayed alone. The model sees an ack
@@ -298,24 +341,33 @@ class gfl_tb_dir_model;
   // Every replay is placed twice, on two lanes when two can take it, so the
   // second copy is allowed within 300 cycles of the first.
   function void check_replay(gfl_lane_model lane, longint index, longint cycle);
+    bit held;
     checked_replays++;
     if (pair_first.exists(index) && cycle - pair_first[index] <= 300) begin
       pair_first.delete(index);
       return;
     end
-    if (credit_last.exists(index) && credit_last[index] < cycle && cycle - credit_last[index] <= credit_life) begin
-      credit_last.delete(index);
+    held = round_last.exists(index) && cycle - round_last[index] < holdoff_period - read_spread;
+    if (held) held_rounds++;
+    if (!held && take_round_nak(index, cycle)) begin
       pair_first[index] = cycle;
+      round_last[index] = cycle;
       return;
     end
     if (timeout_explains(index, cycle)) begin
       timeout_replays++;
       pair_first[index] = cycle;
+      round_last[index] = cycle;
       return;
     end
     unexplained_replays++;
-    env.error($sformatf("%s: lane %0d replayed %0d, which no NAK taken by the TX named and which was not O at an ack timeout",
-                        name, lane.lane, index));
+    if (held) begin
+      env.error($sformatf("%s: lane %0d replayed %0d again %0d cycles after its last round, inside the holdoff, and it was not O at an ack timeout",
+                          name, lane.lane, index, cycle - round_last[index]));
+    end else begin
+      env.error($sformatf("%s: lane %0d replayed %0d, which no unused NAK taken by the TX named and which was not O at an ack timeout",
+                          name, lane.lane, index));
+    end
   endfunction
 
   // Every number the far RX must have found lost is NAKed
@@ -346,6 +398,10 @@ class gfl_tb_dir_model;
   function void summary();
     $display("INFO %s model: %0d first transmissions, %0d marks, %0d NAK bits, %0d replays checked (%0d by ack timeout, %0d unexplained)",
              name, checked_first, checked_marks, checked_nak_bits, checked_replays, timeout_replays, unexplained_replays);
+    if (nak_gap_min >= 0) begin
+      $display("INFO %s model: NAK to first replay copy %0d to %0d cycles, %0d rounds inside the holdoff", name,
+               nak_gap_min, nak_gap_max, held_rounds);
+    end
   endfunction
 
   // INITs sent in a cycle range whose payload matches value under mask

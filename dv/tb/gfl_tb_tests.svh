@@ -896,11 +896,8 @@ class gfl_top_tests;
     end
   endtask
 
-  task test_goodput();
-    int delay_1us, delay_2us, delay_min;
-    int loop_1us, loop_2us, loop_min, loop_lane_1us, loop_lane_2us;
-    real capacity;
-    longint start_cycle;
+  // Bring-up shared by top_goodput and its lane round trip parts
+  task goodput_setup(output longint start_cycle);
     env.watchdog_limit = 2000000;
     // STATUS on every lane every 256 cycles, the testbench's usual period,
     // would take 2.9% of the slots, so the reset value is used.
@@ -912,38 +909,34 @@ class gfl_top_tests;
     env.clear_counters();
     env.set_injection(1'b1);
     start_cycle = env.cycle;
+  endtask
+
+  task test_goodput();
+    int delay_1us, delay_2us, delay_min;
+    int loop_1us, loop_2us, loop_min;
+    real capacity;
+    longint start_cycle;
+    goodput_setup(start_cycle);
 
     // LOOPS UNDER THE TEST'S ERRORS
     // Delays only grow from here on, because a cut delay takes thousands of
     // cycles to drain from the lane models.
     find_delay(72, 1, delay_min, loop_min);
     find_delay(360, 1 + (360 - loop_min) / 2, delay_1us, loop_1us);
-    change_delay(180);
-    measure_loop(9, loop_lane_1us);
-    find_delay(720, 180 + (720 - loop_lane_1us) / 2, delay_2us, loop_2us);
-    change_delay(360);
-    measure_loop(9, loop_lane_2us);
+    find_delay(720, delay_1us + (720 - loop_1us) / 2, delay_2us, loop_2us);
     capacity = lane_capacity(env.lane_mask);
     $display("MEASURE top_goodput_loop %0d cycles", loop_1us);
     $display("MEASURE top_goodput_lane_delay %0d cycles", delay_1us);
     $display("MEASURE top_goodput_loop_2us_loop %0d cycles at a lane delay of %0d", loop_2us, delay_2us);
     $display("MEASURE top_goodput_loop_min_loop %0d cycles at a lane delay of %0d", loop_min, delay_min);
-    $display("MEASURE top_goodput_lane_rt_1us_loop %0d cycles at a lane delay of 180", loop_lane_1us);
-    $display("MEASURE top_goodput_lane_rt_2us_loop %0d cycles at a lane delay of 360", loop_lane_2us);
     $display("MEASURE top_goodput_capacity %0.4f flits/cycle", capacity);
-    $display("MEASURE top_goodput_lane_rt_1us_window_bound %0.4f flits/cycle",
-             real'(env.window) / real'(loop_lane_1us) < capacity ? real'(env.window) / real'(loop_lane_1us) : capacity);
-    $display("MEASURE top_goodput_lane_rt_2us_window_bound %0.4f flits/cycle",
-             real'(env.window) / real'(loop_lane_2us) < capacity ? real'(env.window) / real'(loop_lane_2us) : capacity);
 
     // GOODPUT UNDER FULL LOAD
     full_load();
     start_traffic(64'd1 << 40, 64'd1 << 40);
     goodput_point("loop_min", delay_min, loop_min, 1'b0, 1'b1, 1'b0);
     goodput_point("loop_1us", delay_1us, loop_1us, 1'b1, 1'b1, 1'b1);
-    goodput_point("lane_rt_1us", 180, loop_lane_1us, 1'b1, 1'b0, 1'b0);
     goodput_point("loop_2us", delay_2us, loop_2us, 1'b0, 1'b1, 1'b0);
-    goodput_point("lane_rt_2us", 360, loop_lane_2us, 1'b1, 1'b0, 1'b0);
     stop_traffic();
     finish_traffic(1'b1, 100000);
     $display("INFO top_goodput ran %0d cycles after bring-up", env.cycle - start_cycle);

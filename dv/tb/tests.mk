@@ -31,6 +31,8 @@ TOP_TESTS := \
 	top_backpressure_long \
 	top_latency \
 	top_goodput \
+	top_goodput_rt1 \
+	top_goodput_rt2 \
 	top_goodput_mix \
 	top_apb_regs \
 	top_rst_n_during_init \
@@ -61,7 +63,8 @@ TOP_TESTS := \
 	top_apb_during_reset \
 	top_replay_lost_holdoff \
 	top_lane_remove_nak \
-	top_lane_readd_fast
+	top_lane_readd_fast \
+	top_rst_n_no_false_loss
 
 TESTS += $(TOP_TESTS)
 
