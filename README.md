@@ -174,6 +174,7 @@ have not checked which delays those arcs get at BC.
 - The RX lane queues are two flits deep. They hold when the merge can pair flits and for up to four slot rounds in a row in which every lane holds a flit that cannot pair (DATA of one bank, NAK or INIT), but not for longer runs, such as the INIT flood above or DATA of one bank on seven or eight lanes (doc/architecture.rst, RX lane assembly and queues). The bound checker's a_no_overflow reports such a case.
 - STATUS flits carry no order, so a STATUS overtaken by an older copy on a slower lane can leave FAR_LANES stale until the next STATUS (Design review row 30, no test). This belongs with lane health in the third release.
 - The five counterexamples of the replay pipeline model (Design review rows 31 to 35) are fixed by design and checked by the model and the bound checkers, but rows 31 to 34 have no directed top-level test.
+- A side sends NULL flits while DOWN. Four link soft resets of one side within one UP guard of its peer would bring its epoch back to the one the peer stored, and the peer would take those NULLs as current (doc/interface.rst, INIT and STATUS flits). Found by reasoning, no test.
 - The link model is searched to a depth of 20 rules, not exhaustively, and checks no liveness. The replay pipeline model leaves out the output queue, stale acks and the ack timer's count (doc/protocol_model.rst).
 - Mutant M13 (aligner) survives its test and is waived as equivalent by reasoning, not by an eqy proof.
 - The mutants of the units tested at the top level (sprayer, replay buffer, extractor, resequencer, registers, link control, 21 rows) have not been run. Each needs its own build of the top-level testbench, about 2.5 GB per compiler job and several minutes, so they are not in CI and those units' mutant shares are unmet. Mutants M06, M07, M20, M23 and M28 left the table because their lines were rewritten.
