@@ -408,4 +408,4 @@ models outside CI.
        not fill the RX lane queues.
      - make model, gfl_spray_checker (a slot formed in INIT is an INIT),
        gfl_link_ctrl_checker, top_rst_n_no_false_loss
-     - planned
+     - in the suite
