@@ -81,7 +81,7 @@ test, Verilator 5.052), except where the row says otherwise.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| latency TX client to RX client, 8 PAM4 lanes, zero skew, no errors, worst slot | 150 cycles | 73 cycles | make test (top_latency) |
+| latency TX client to RX client, 8 PAM4 lanes, zero skew, no errors, worst slot | 150 cycles | 76 cycles | make test (top_latency) |
 | the same at NRZ | 150 cycles | 129 cycles | make test (top_latency) |
 | the same with every codeword corrected by the decoder, PAM4 | reported only | 148 cycles | make test (top_latency) |
 | burst of 40 flits at zero skew, PAM4, worst flit | reported only | 86 cycles | make test (top_latency) |
