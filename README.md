@@ -82,7 +82,7 @@ test, Verilator 5.052), except where the row says otherwise.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| latency TX client to RX client, 8 PAM4 lanes, zero skew, no errors, worst slot | 150 cycles | 73 cycles | make test (top_latency) |
+| latency TX client to RX client, 8 PAM4 lanes, zero skew, no errors, worst slot | 150 cycles | 76 cycles | make test (top_latency) |
 | the same at NRZ | 150 cycles | 129 cycles | make test (top_latency) |
 | the same with every codeword corrected by the decoder, PAM4 | reported only | 148 cycles | make test (top_latency) |
 | burst of 40 flits at zero skew, PAM4, worst flit | reported only | 86 cycles | make test (top_latency) |
@@ -99,7 +99,7 @@ test, Verilator 5.052), except where the row says otherwise.
 | formal proofs | all pass | 7 of 7 pass, 6 unbounded (link_ctrl and spray_lane by pdr, reseq_window, reseq_data, spray_ingress and replay by k-induction) and rs_dec bounded at depth 28, 167 s in all | make formal |
 | mutants of the FEC units | all killed or waived | 9 killed, 1 waived (M13) | make mutants |
 | mutants of the units tested at the top level | all killed or waived | 12 killed, 3 waived (M03, M26, M32), 6 not killed (M04, M21, M24, M27, M29, M34), from one make mutants run outside .ci/run | make mutants |
-| protocol models | no error | link: 3.26 M states to depth 20, replay pipeline: 895,004 states, full, in about 180 s | make model (run once, not in CI) |
+| protocol models | no error | link: 1.69 M and 3.91 M states to depth 20 in two runs, replay pipeline: 895,004 states, full, in about 180 s | make model (run once, not in CI) |
 
 The goodput spread over seeds 1 to 3 is in doc/test_plan.rst. Seed 1 is the
 one CI runs.
@@ -202,10 +202,9 @@ have not checked which delays those arcs get at BC.
 - Three cover points of the test plan are not hit (dv/coverage/known_misses.txt): an ack and a NAK for the same number in one cycle, a flit dropped for a CRC error (which needs a miscorrected codeword), and the ack timeout's read of O meeting a scanned candidate.
 - The RX lane queues are two flits deep because the sprayer never sends two flits of one kind (DATA of one bank, NAK or INIT) in consecutive slots of a lane (doc/architecture.rst, Slot alternation). That depth comes from a cycle model with random lane skews and kinds and a local search, not from a proof, and DATA of one bank on seven or eight lanes has no directed top-level test.
 - STATUS flits carry no order, so a STATUS overtaken by an older copy on a slower lane can leave FAR_LANES stale until the next STATUS (Design review row 30, no test). This belongs with lane health in the third release.
-- After rst_n of one end with an unchanged epoch, the UP peer takes that end's NULL and STATUS marks (4095) as current until the next INIT re-initializes it, which can count numbers in CNT_LOST and send NAKs for them for up to about one INIT_PERIOD. Found by reasoning, no test.
 - The five counterexamples of the replay pipeline model (Design review rows 31 to 35) are fixed by design and checked by the model and the bound checkers, but rows 31 to 34 have no directed top-level test.
+- A side sends NULL flits while DOWN. Four link soft resets of one side within one UP guard of its peer would bring its epoch back to the one the peer stored, and the peer would take those NULLs as current (doc/interface.rst, INIT and STATUS flits). Found by reasoning, no test.
 - The link model is searched to a depth of 20 rules, not exhaustively, and checks no liveness. The replay pipeline model leaves out the output queue, stale acks and the ack timer's count (doc/protocol_model.rst).
-- The protocol model's precaution of sending INIT instead of NULL in empty slots while in INIT is not built; the bounded model found no failure without it.
 - Mutants M13 (aligner), M03, M32 (sprayer) and M26 (registers) survive their tests and are waived as equivalent by reasoning, not by an eqy proof.
 - Six mutants of the units tested at the top level survive their tests (M04, M21, M24, M27, M29, M34). None is equivalent. Three of them change what a flush leaves, and their tests do not re-initialize the link after bring-up. doc/test_plan.rst (Mutants) gives what each test misses. They are listed with their reasons in dv/mutants/known_survivors.tsv, which make mutants reports apart from kills and waivers so that CI passes, and a test added for a row (dv/mutants/added_tests.tsv) runs beside the row's table test. Mutants M06, M07, M20, M23 and M28 left the table because their lines were rewritten.
 - The decoder's formal proof is bounded (depth 28 at 5-beat codewords).
