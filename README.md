@@ -86,7 +86,8 @@ test, Verilator 5.052), except where the row says otherwise.
 | the same with every codeword corrected by the decoder, PAM4 | reported only | 148 cycles | make test (top_latency) |
 | burst of 40 flits at zero skew, PAM4, worst flit | reported only | 86 cycles | make test (top_latency) |
 | goodput at 8 PAM4 lanes, 1 uncorrectable codeword in 200 per lane, 1 us complete loop (358 cycles), against error-free, 90,000 cycles with about 100 uncorrectable codewords per direction | 98% | 98.8% (A to B), 99.0% (B to A) | make test (top_goodput) |
-| the same at 1 us and 2 us of lane round trip (loops of 624 and 989 cycles) | reported only | 82.2% and 61.7% (A to B), 82.9% and 60.9% (B to A) | make test (top_goodput) |
+| the same at 1 us of lane round trip (loop of 623 cycles) | reported only | 82.1% (A to B), 83.1% (B to A) | make test (top_goodput_rt1) |
+| the same at 2 us of lane round trip (loop of 984 cycles) | reported only | 62.5% (A to B), 61.8% (B to A) | make test (top_goodput_rt2) |
 | error-free goodput against summed lane capacity at the shortest, 1 us and 2 us loops | within 2% | 99.2% to 99.3% | make test (top_goodput) |
 | goodput against summed lane capacity, 1, 2, 4 and 8 lanes, PAM4, NRZ and mixed | within 2% | 98.99% to 100.5% | make test (top_goodput_mix) |
 | goodput after a lane is added under traffic, against the new capacity | reported only | 99.7% before and after | make test (top_lane_add) |
@@ -169,7 +170,7 @@ have not checked which delays those arcs get at BC.
 ## Known issues
 
 - top_cover_init_reorder fails: with INIT_PERIOD 8 and 48 beats of skew on one lane, the RX lane queue of that lane overflows during bring-up (a_no_overflow in the extractor's bound checker). INIT flits cannot pair in the merge, and at that rate every lane delivers one INIT in about every six cycles. INIT_PERIOD 32 passes (top_cover_init_skew).
-- top_nak_queue_full fails on the reference model, not on a counter or on delivery. To fill the NAK queue it runs NAK_PERIOD 4 and HOLDOFF_PERIOD 1, outside the specification's holdoff rule, so the far RX NAKs a missing number every few cycles and the TX, with its holdoff expired, replays it again each time. The model merges repeated NAKs for a number into one replay, as holdoff does at specified periods, and reports the later replays as unexplained. Every flit is delivered exactly once and CNT_NAK_DROP counts.
+- top_nak_queue_full passes on seeds 1 and 3 and fails on seed 2, where B's RX lane queue 4 overflows at cycle 7045 (a_no_overflow in the extractor's bound checker, see the RX lane queue item below). To fill the NAK queue the test runs NAK_PERIOD 4 and HOLDOFF_PERIOD 1, outside the specification's holdoff rule, so every NAK finds the holdoff expired and starts a replay round of its own, and the replays crowd the lanes. The reference model explains every replay on seeds 1 and 3.
 - Three cover points of the test plan are not hit (dv/coverage/known_misses.txt): an ack and a NAK for the same number in one cycle, a flit dropped for a CRC error (which needs a miscorrected codeword), and the ack timeout's read of O meeting a scanned candidate.
 - The RX lane queues are two flits deep. They hold when the merge can pair flits and for up to four slot rounds in a row in which every lane holds a flit that cannot pair (DATA of one bank, NAK or INIT), but not for longer runs, such as the INIT flood above or DATA of one bank on seven or eight lanes (doc/architecture.rst, RX lane assembly and queues). The bound checker's a_no_overflow reports such a case.
 - STATUS flits carry no order, so a STATUS overtaken by an older copy on a slower lane can leave FAR_LANES stale until the next STATUS (Design review row 30, no test). This belongs with lane health in the third release.
