@@ -376,9 +376,10 @@ Top-level tests
        and locked again, the lane carrying DATA afterwards, no ack timeout
    * - top_rst_n_no_false_loss
      - 3
-     - 1,700 flits from A delivered, so that E at B is past 1024, then rst_n
-       of A alone while B sends 9,000 flits, with A's epoch 0 equal to the
-       one B holds, and 3,000 flits from A once the link is back
+     - 3,500 flits from A delivered, so that B's window runs past 4095,
+       then rst_n of A alone while B sends 9,000 flits, with A's epoch 0
+       equal to the one B holds, and 3,000 flits from A once the link is
+       back
      - B stays UP until A has sent an INIT, B's CNT_LOST and CNT_NAK_TX
        zero and no NAK flit on B's lanes over both sessions, B's CNT_REINIT
        one, the link back UP, delivery guarantee

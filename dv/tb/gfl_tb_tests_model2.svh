@@ -78,7 +78,7 @@ class gfl_model2_tests extends gfl_cover_tests;
   // session, and the new session must deliver exactly once, in order.
   task test_rst_n_no_false_loss();
     gfl_hook_nak_watch naks = new(1, env);
-    longint a_flits = 1700;
+    longint a_flits = 3500;
     longint release_cycle;
     longint b_down = -1;
     longint first_init = -1;
@@ -91,8 +91,8 @@ class gfl_model2_tests extends gfl_cover_tests;
     env.bring_up();
     env.clear_counters();
 
-    // E at B must be past 1024, so that its window reaches numbers from 2048
-    // up, which a mark of 4095 would pass.
+    // E at B is left at 3500, so that B's window runs past 4095 and a mark
+    // of 4095 passes about 600 numbers that A never sent.
     start_traffic(a_flits, 9000);
     wait_delivered_past(0, a_flits, 20000);
     env.clocks(500);
