@@ -806,9 +806,12 @@ lane delay and goodput, the uncorrectable codewords of each window, and the
 ratios.
 
 The simulator runs the top-level testbench at about 1,000 to 1,100 cycles per
-second of one core. top_goodput runs about 500,000 cycles, which took 494 s
-of CPU time on seed 1, and the run lengths above were chosen to keep it under
-10 minutes.
+second of one core on an idle machine. Before the split, top_goodput ran
+about 500,000 cycles, which took 494 s of CPU time on seed 1. After bring-up,
+seed 1 now runs 223,585 cycles in top_goodput, 140,783 in top_goodput_rt1 and
+147,837 in top_goodput_rt2. On a machine shared with other builds and runs
+(load average about 21 on 8 cores) they took 656 s, 438 s and 450 s of CPU
+time and 1,331 s, 1,010 s and 1,040 s of wall time.
 
 We ran seeds 1, 2 and 3 with every replay and NAK placed twice, seed 1 in
 the suite and the others by hand (+seed=2, +seed=3). The error-free figures at
@@ -845,6 +848,13 @@ Each window held 76 to 97 uncorrectable codewords per direction. Over the six
 figures the range is 98.7% to 99.3%. With each replay and NAK placed once, the
 same three seeds gave 93.7% to 99.5%, because a loss whose NAK or replay was
 lost as well waited for a second NAK round (Design review, row 25).
+
+These figures are from top_goodput before the lane round trip readings moved
+to top_goodput_rt1 and top_goodput_rt2. The split changes the order of the
+loop probes, so the errors fall on other codewords. Seed 1 of the split
+top_goodput gave 98.4% (A to B) and 98.7% (B to A) with 106 and 96
+uncorrectable codewords, at the same lane delay of 49 and loop of 358 cycles.
+Seeds 2 and 3 were not run again.
 
 Goodput against lane capacity
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -85,9 +85,9 @@ test, Verilator 5.052), except where the row says otherwise.
 | the same at NRZ | 150 cycles | 129 cycles | make test (top_latency) |
 | the same with every codeword corrected by the decoder, PAM4 | reported only | 148 cycles | make test (top_latency) |
 | burst of 40 flits at zero skew, PAM4, worst flit | reported only | 86 cycles | make test (top_latency) |
-| goodput at 8 PAM4 lanes, 1 uncorrectable codeword in 200 per lane, 1 us complete loop (358 cycles), against error-free, 90,000 cycles with about 100 uncorrectable codewords per direction | 98% | 98.8% (A to B), 99.0% (B to A) | make test (top_goodput) |
-| the same at 1 us of lane round trip (loop of 623 cycles) | reported only | 82.1% (A to B), 83.1% (B to A) | make test (top_goodput_rt1) |
-| the same at 2 us of lane round trip (loop of 984 cycles) | reported only | 62.5% (A to B), 61.8% (B to A) | make test (top_goodput_rt2) |
+| goodput at 8 PAM4 lanes, 1 uncorrectable codeword in 200 per lane, 1 us complete loop (358 cycles), against error-free, 90,000 cycles with about 100 uncorrectable codewords per direction | 98% | 98.4% (A to B), 98.7% (B to A), run alone after the split | make test (top_goodput) |
+| the same at 1 us of lane round trip (loop of 623 cycles) | reported only | 82.1% (A to B), 83.1% (B to A), run alone | make test (top_goodput_rt1) |
+| the same at 2 us of lane round trip (loop of 984 cycles) | reported only | 62.5% (A to B), 61.8% (B to A), run alone | make test (top_goodput_rt2) |
 | error-free goodput against summed lane capacity at the shortest, 1 us and 2 us loops | within 2% | 99.2% to 99.3% | make test (top_goodput) |
 | goodput against summed lane capacity, 1, 2, 4 and 8 lanes, PAM4, NRZ and mixed | within 2% | 98.99% to 100.5% | make test (top_goodput_mix) |
 | goodput after a lane is added under traffic, against the new capacity | reported only | 99.7% before and after | make test (top_lane_add) |
