@@ -359,31 +359,32 @@ models outside CI.
        sp_next_seq, one past the newest first transmission already in a lane
        queue, and the ack timer runs only while that differs from O.
      - make model (replay pipeline), gfl_replay_checker (a replay's stored
-       number equals its offered number)
-     - model only, no directed top-level test
+       number equals its offered number), top_timeout_first_flit
+     - in the suite
    * - 32
      - A candidate passes its check, waits for room in the output queue, an ack
        retires it meanwhile, and the read goes ahead on the old check
        (RECHECK_WAITING).
      - serious, data corruption
      - Fixed by design. The check is made in every cycle a read waits.
-     - make model, gfl_replay_checker (every replay read in [O, N))
-     - model only, no directed top-level test
+     - make model, gfl_replay_checker (every replay read in [O, N)),
+       top_recheck_waiting
+     - in the suite
    * - 33
      - tready registered from N before the cycle's own beat lets beats of 1, 2
        and 2 flits in back to back, so N - O passes W (READY_SEES_BEAT).
      - serious, data corruption
      - Fixed by design. The tready register is computed from N after the
        cycle's beat.
-     - make model, gfl_spray_checker
-     - model only, no directed top-level test
+     - make model, gfl_spray_checker, top_ready_sees_beat
+     - in the suite
    * - 34
      - The ack clears a holdoff bit on the edge where O moves and a read's set
        of the same bit wins, so a retired number keeps its bit (CLEAR_DELAYED).
      - minor
      - Fixed as row 28.
-     - make model, gfl_replay_checker
-     - model only, as row 28
+     - make model, gfl_replay_checker, top_clear_delayed
+     - in the suite
    * - 35
      - With an ingress margin of 1 (N - O + 1 <= W), a two-flit beat at N - O =
        W - 1 overruns the window (INGRESS_MARGIN).

@@ -371,7 +371,8 @@ Each counterexample of the protocol models is covered by a top-level test
 top_traffic_pam4x8 checks CNT_ACK_ERR stays zero while acks are reordered by
 skew, and top_random_errors and top_seq_wrap_replay run replays against
 incoming acks while gfl_replay_checker asserts that every replay read lies in
-[O, N). The tests below cover the other five.
+[O, N). The tests below cover the other five, and the replay pipeline
+model's counterexamples of rows 31 to 34.
 
 .. list-table::
    :header-rows: 1
@@ -408,6 +409,36 @@ incoming acks while gfl_replay_checker asserts that every replay read lies in
      - LANE_DATA_EN clears one lane while more than 4096 flits pass on the
        others
      - CNT_LOST and CNT_NAK_TX zero
+   * - top_timeout_first_flit
+     - 31
+     - ACK_TIMEOUT 150, below the round trip, and lone flits of one or two
+       numbers after idle spells of 400 to 2050 cycles, the first of them
+       flit 0 of the session
+     - no replay on the lanes earlier than ACK_TIMEOUT less 60 cycles after
+       its flit's first transmission, each replay the flit written at its
+       number, CNT_ACK_TIMEOUT within 12 of the timeout replays
+   * - top_recheck_waiting
+     - 32
+     - A's LANE_DATA_EN 0x03, so replays leave on two lanes, NAK_PERIOD 4
+       and HOLDOFF_PERIOD 256, and two runs of six consecutive first
+       transmissions lost under full load, so that numbers are read again
+       and wait for room while their acks arrive
+     - every replay on lane 0 or 1, none leaving more than 250 cycles after
+       the ack of its number reached A, CNT_DUP and CNT_REPLAY_FLITS as the
+       model predicts
+   * - top_ready_sees_beat
+     - 33
+     - WINDOW 2, 3, 4 and 5 in turn, beats of one and two flits back to back
+       at full rate
+     - A never holds more than WINDOW numbers past the newest ack at its
+       pins, each window filled, counters as in a strict traffic test
+   * - top_clear_delayed
+     - 34
+     - HOLDOFF_PERIOD 150000, lone flits S with ACK_TIMEOUT swept over 60
+       values across their round trip, then each S + 1024 lost inside the
+       same holdoff period
+     - every S + 1024 replayed at its first NAK in one round of two copies,
+       within 3000 cycles of its loss, the sweep crossing the round trip
 
 Unit tests
 ----------
@@ -1023,3 +1054,25 @@ suite and check what the traffic tests check.
    * - top_cover_holdoff_skip
      - NAK_PERIOD 300, HOLDOFF_PERIOD 3000, a flit and its first replay lost
      - holdoff_skip
+   * - top_crc_error_replay
+     - lane delay 80, six of A's first transmissions each changed by adding
+       onto its codeword a valid codeword whose only message bit lies in that
+       flit, built with the C encoder and checked against the worked example
+       of the Interface specification
+     - rx_drop_kind (CRC error), with B's CNT_CRC_ERR six, every changed flit
+       replayed in one round of two copies and the other counters as in a
+       strict traffic test
+   * - top_meet_ack_nak
+     - NAK_PERIOD 1, HOLDOFF_PERIOD 4096, three bursts of A's DATA with the
+       codeword of each burst's last flit lost, so B's lanes are full of NAKs
+       naming that flit when its replay is delivered
+     - meet_ack_nak, with at least one NAK flit from B carrying as its ack a
+       number its bitmap names, one replay round per lost flit, CNT_NAK_DROP
+       at most the NAK flits that arrived intact
+   * - top_timeout_meets_nak
+     - B's client stalled twice for 2500 cycles under full load with A's
+       ACK_TIMEOUT at 30 meanwhile, and eight consecutive first transmissions
+       lost in each stall
+     - the ack timeout's read of O meeting a scanned candidate
+       (gfl_replay_checker), CNT_ACK_TIMEOUT within four of the replays
+       only the timeout explains, every lost flit replayed

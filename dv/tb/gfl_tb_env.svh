@@ -78,6 +78,7 @@ class gfl_tb_env;
 
   // COUNTERS READ BACK
   bit [31:0] link_count[2][GFL_TB_LINK_COUNTERS];
+  longint crc_err_expected[2];  // flits a test spoils so that only their CRC fails
   bit [31:0] lane_count[2][8][4];
   bit [31:0] lane_tx_data[2][8];
   longint clear_cycle[2];
@@ -541,7 +542,7 @@ class gfl_tb_env;
       // 4095 in the session the peer still holds.
       if (!strict) continue;
       compare(id, "CNT_ACK_ERR", link_count[id][11], 0, 0);
-      compare(id, "CNT_CRC_ERR", link_count[id][7], 0, 0);
+      compare(id, "CNT_CRC_ERR", link_count[id][7], crc_err_expected[id], crc_err_expected[id]);
       // nak_rx: NAKs the far end sent to this end that arrived intact
       nak_rx = model[1-id].nak_good_rx;
       compare(id, "CNT_TX_FLITS", link_count[id][0], board[id].accepted, board[id].accepted);

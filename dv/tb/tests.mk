@@ -61,7 +61,15 @@ TOP_TESTS := \
 	top_apb_during_reset \
 	top_replay_lost_holdoff \
 	top_lane_remove_nak \
-	top_lane_readd_fast
+	top_lane_readd_fast \
+	top_crc_error_replay \
+	top_meet_ack_nak \
+	top_timeout_meets_nak \
+	top_timeout_first_flit \
+	top_recheck_waiting \
+	top_ready_sees_beat \
+	top_clear_delayed \
+	top_rx_queue_stress
 
 TESTS += $(TOP_TESTS)
 
