@@ -547,6 +547,7 @@ class gfl_review3_tests extends gfl_cover_tests;
     longint singles[$];
     longint round_trip = 0;
     int fired = 0;
+    int overtaken = 0;
     env.watchdog_limit = 400000;
     env.holdoff_period = 150000;
     env.nak_period = 400000;
@@ -581,22 +582,29 @@ class gfl_review3_tests extends gfl_cover_tests;
       return;
     end
 
+    // A timeout whose read the ack overtook counts without a replay
     for (int offset = -10; offset < 50; offset++) begin
       longint index = env.model[0].highest_accepted + 1;
       int replays_before = hook.replays.size();
+      bit [31:0] timeouts_before;
+      bit [31:0] timeouts_after;
       env.write(0, GFL_REG_ACK_TIMEOUT, 32'(round_trip + offset));
       env.model[0].ack_timeout = round_trip + offset;
+      env.read(0, GFL_REG_CNT_ACK_TIMEOUT, timeouts_before);
       env.clocks(10);
       env.source[0].start(1);
       wait_acked(index, 20000);
       singles.push_back(index);
       env.clocks(250);
+      env.read(0, GFL_REG_CNT_ACK_TIMEOUT, timeouts_after);
       if (hook.replays.size() != replays_before) fired++;
+      else if (timeouts_after != timeouts_before) overtaken++;
     end
     env.write(0, GFL_REG_ACK_TIMEOUT, env.ack_timeout);
     env.clocks(10);
     env.model[0].ack_timeout = env.ack_timeout;
-    $display("INFO %0d of 60 swept rounds replayed their flit by the ack timeout", fired);
+    $display("INFO %0d of 60 swept rounds replayed their flit by the ack timeout, in %0d the ack overtook the read",
+             fired, overtaken);
     if (fired == 0 || fired == 60) env.error("the sweep did not cross the round trip");
 
     // Each S + 1024 lost once, at moderate load
