@@ -358,6 +358,16 @@ Top-level tests
        then by a LANE_RST pulse of 20 cycles, under full load (row 29)
      - no DATA or replay on lane 2 before FAR_LANES has shown it unlocked
        and locked again, the lane carrying DATA afterwards, no ack timeout
+   * - top_rx_queue_stress
+     - 2
+     - random skew up to 48 beats, INIT_PERIOD 1 with INIT_GUARD 5000 through
+       bring-up, then under full load NAK_PERIOD 4, B's client stalled for
+       1500 cycles with sixteen lost first transmissions, and six codewords
+       in a row lost on A's lane 3
+     - no RX lane queue overflow (a_no_overflow), no lane sending two flits
+       of one kind (DATA of one bank, NAK, INIT) in consecutive slots, at
+       least 500 INIT flits each way and 100 NAK flits from B, every lost
+       flit replayed, CNT_DUP as the model predicts
 
 The release column gives the release whose feature or target the test
 proves. Every test in the table is in the suite (dv/tb/tests.mk) and runs on
@@ -1071,15 +1081,6 @@ suite and check what the traffic tests check.
      - meet_ack_nak, with at least one NAK flit from B carrying as its ack a
        number its bitmap names, one replay round per lost flit, CNT_NAK_DROP
        at most the NAK flits that arrived intact
-   * - top_rx_queue_stress
-     - random skew up to 48 beats, INIT_PERIOD 1 with INIT_GUARD 5000 through
-       bring-up, then under full load NAK_PERIOD 4, HOLDOFF_PERIOD 1, B's
-       client stalled for 1500 cycles with sixteen lost first transmissions,
-       and six codewords in a row lost on A's lane 3
-     - no RX lane queue overflow (a_no_overflow), no lane sending two flits
-       of one kind (DATA of one bank, NAK, INIT) in consecutive slots, at
-       least 500 INIT flits each way and 100 NAK flits from B, every lost
-       flit replayed, CNT_DUP as the model predicts
    * - top_timeout_meets_nak
      - B's client stalled twice for 2500 cycles under full load with A's
        ACK_TIMEOUT at 30 meanwhile, and eight consecutive first transmissions

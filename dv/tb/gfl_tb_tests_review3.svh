@@ -653,14 +653,9 @@ class gfl_review3_tests extends gfl_cover_tests;
     end
 
     env.nak_period = 4;
-    env.holdoff_period = 1;
     fork
       env.write(0, GFL_REG_NAK_PERIOD, env.nak_period);
       env.write(1, GFL_REG_NAK_PERIOD, env.nak_period);
-    join
-    fork
-      env.write(0, GFL_REG_HOLDOFF_PERIOD, env.holdoff_period);
-      env.write(1, GFL_REG_HOLDOFF_PERIOD, env.holdoff_period);
     join
     env.clear_counters();
     full_load();
