@@ -361,7 +361,7 @@ Top-level tests
    * - top_rx_queue_stress
      - 2
      - random skew up to 48 beats, INIT_PERIOD 1 with INIT_GUARD 5000 through
-       bring-up, then under full load NAK_PERIOD 4, B's client stalled for
+       a bring-up whose programming is done under a link soft reset, then under full load NAK_PERIOD 4, B's client stalled for
        1500 cycles with sixteen lost first transmissions, and six codewords
        in a row lost on A's lane 3
      - no RX lane queue overflow (a_no_overflow), no lane sending two flits
@@ -429,11 +429,11 @@ model's counterexamples of rows 31 to 34.
        number, CNT_ACK_TIMEOUT within 12 of the timeout replays
    * - top_recheck_waiting
      - 32
-     - A's LANE_DATA_EN 0x03, so replays leave on two lanes, NAK_PERIOD 4
-       and HOLDOFF_PERIOD 256, and two runs of six consecutive first
+     - A's LANE_DATA_EN 0x0F, so replays leave on four lanes, NAK_PERIOD 4
+       and HOLDOFF_PERIOD 160, and three runs of eight consecutive first
        transmissions lost under full load, so that numbers are read again
        and wait for room while their acks arrive
-     - every replay on lane 0 or 1, none leaving more than 250 cycles after
+     - every replay on lanes 0 to 3, none leaving more than 250 cycles after
        the ack of its number reached A, CNT_DUP and CNT_REPLAY_FLITS as the
        model predicts
    * - top_ready_sees_beat

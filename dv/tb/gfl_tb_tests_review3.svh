@@ -459,32 +459,34 @@ class gfl_review3_tests extends gfl_cover_tests;
   endtask
 
   // ROW 32
-  // Replays leave on two of A's lanes only, so read candidates wait for
+  // Replays leave on four of A's lanes only, so read candidates wait for
   // room. NAK_PERIOD 4 has B NAK every missing number every few cycles until
   // its replay is entered, and once the holdoff of the first read has run
-  // out, a second read of the number can wait while the ack that retires it
-  // arrives. The holdoff outlasts the time from a read to its replay on the
-  // lanes, as the model's replay prediction requires.
+  // out, about half a round trip later, a second read of the number can wait
+  // while the ack that retires it arrives. The holdoff outlasts the time from
+  // a read to its replay on the lanes, as the model's replay prediction
+  // requires.
   task test_recheck_waiting();
     gfl_hook_select hook = new(0);
     longint good_naks;
     env.watchdog_limit = 250000;
-    env.data_mask[0] = 8'h03;
+    env.data_mask[0] = 8'h0f;
     env.nak_period = 4;
-    env.holdoff_period = 256;
+    env.holdoff_period = 160;
     env.hook = hook;
     full_load();
     env.bring_up();
     env.clear_counters();
     start_monitor();
-    for (int k = 0; k < 6; k++) begin
+    for (int k = 0; k < 8; k++) begin
       hook.targets.push_back(300 + k);
       hook.targets.push_back(900 + k);
+      hook.targets.push_back(1200 + k);
     end
     start_traffic(1500, 300);
     finish_traffic(1'b0, 150000);
     monitor_on = 1'b0;
-    expect_spoiled(hook, 12, "twelve chosen flits");
+    expect_spoiled(hook, 24, "three runs of eight flits");
     expect_clean_counters();
     expect_crc_errors(0, 0);
     expect_crc_errors(1, 0);
@@ -496,7 +498,7 @@ class gfl_review3_tests extends gfl_cover_tests;
     env.compare(0, "CNT_NAK_DROP", env.link_count[0][3], 0, good_naks);
     env.compare(0, "CNT_NAK_RX", env.link_count[0][5], good_naks - env.link_count[0][3], good_naks);
     foreach (hook.replays[r]) begin
-      if (hook.replays[r].lane > 1) begin
+      if (hook.replays[r].lane > 3) begin
         env.error($sformatf("replay of %0d on lane %0d, which has LANE_DATA_EN clear", hook.replays[r].index,
                             hook.replays[r].lane));
       end
@@ -640,12 +642,29 @@ class gfl_review3_tests extends gfl_cover_tests;
     gfl_hook_alternation hook = new(0);
     longint held_e;
     longint first_loss;
+    longint up_cycle;
     env.watchdog_limit = 300000;
     env.init_period = 1;
     env.init_guard = 5000;
     random_skew(48);
     env.hook = hook;
-    env.bring_up(80000);
+
+    // Both ends are held DOWN while they are programmed, so that INIT_PERIOD
+    // 1 applies from the first INIT of the bring-up
+    env.phase = "bring-up";
+    while (env.reset_hold[0] > 0 || env.reset_hold[1] > 0) env.clocks(1);
+    env.clocks(4);
+    fork
+      env.write(0, GFL_REG_LINK_CTRL, 1, GFL_APB_ACT_SOFT_RESET, 1);
+      env.write(1, GFL_REG_LINK_CTRL, 1, GFL_APB_ACT_SOFT_RESET, 1);
+    join
+    env.program_both();
+    fork
+      env.write(0, GFL_REG_LINK_CTRL, 0, GFL_APB_ACT_SOFT_RESET, 0);
+      env.write(1, GFL_REG_LINK_CTRL, 0, GFL_APB_ACT_SOFT_RESET, 0);
+    join
+    env.wait_up(80000, up_cycle);
+    $display("INFO link up at cycle %0d", up_cycle);
     for (int d = 0; d < 2; d++) begin
       $display("INFO %s: %0d INIT flits during bring-up", env.model[d].name, hook.kinds_seen[d][5]);
       if (hook.kinds_seen[d][5] < 500) env.error($sformatf("%s: only %0d INIT flits during bring-up",
