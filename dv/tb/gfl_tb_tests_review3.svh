@@ -322,14 +322,16 @@ class gfl_review3_tests extends gfl_cover_tests;
   endtask
 
   // ACK AND NAK FOR ONE NUMBER
-  // NAK_PERIOD 1 keeps B's lanes full of NAKs naming the last flit of a burst
-  // until its replay is entered. NAKs still queued then take, at slot
-  // forming, the delivered ack of that very number.
+  // NAK_PERIOD 1 keeps B's one data lane, which alone carries its NAKs, full
+  // of NAKs naming the last flit of a burst until its replay is entered.
+  // NAKs still queued then take, at slot forming, the delivered ack of that
+  // very number.
   task test_meet_ack_nak();
     gfl_hook_ack_in_nak hook = new(0);
     longint last;
     longint good_naks;
     env.watchdog_limit = 200000;
+    env.data_mask[1] = 8'h01;
     env.nak_period = 1;
     env.holdoff_period = 4096;
     env.ack_timeout = 60000;
