@@ -1075,9 +1075,10 @@ suite and check what the traffic tests check.
        replayed in one round of two copies and the other counters as in a
        strict traffic test
    * - top_meet_ack_nak
-     - NAK_PERIOD 1, HOLDOFF_PERIOD 4096, three bursts of A's DATA with the
-       codeword of each burst's last flit lost, so B's lanes are full of NAKs
-       naming that flit when its replay is delivered
+     - NAK_PERIOD 1, HOLDOFF_PERIOD 4096, B's LANE_DATA_EN 0x01, three
+       bursts of A's DATA with the codeword of each burst's last flit lost,
+       so B's one NAK lane is full of NAKs naming that flit when its replay
+       is delivered
      - meet_ack_nak, with at least one NAK flit from B carrying as its ack a
        number its bitmap names, one replay round per lost flit, CNT_NAK_DROP
        at most the NAK flits that arrived intact
