@@ -170,7 +170,7 @@ endclass
 // Tests for the cover points the suite missed and for the replay pipeline
 // model's counterexamples (Design review, rows 31 to 34)
 class gfl_review3_tests extends gfl_cover_tests;
-  // cycle each number of A's direction was accepted and first covered by an
+  // Cycle each number of A's direction was accepted and first covered by an
   // ack arriving at A, from the monitor
   longint accept_at[longint];
   longint acked_at[longint];
