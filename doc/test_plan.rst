@@ -383,6 +383,16 @@ Top-level tests
      - B stays UP until A has sent an INIT, B's CNT_LOST and CNT_NAK_TX
        zero and no NAK flit on B's lanes over both sessions, B's CNT_REINIT
        one, the link back UP, delivery guarantee
+   * - top_rx_queue_stress
+     - 2
+     - random skew up to 48 beats, INIT_PERIOD 1 with INIT_GUARD 5000 through
+       a bring-up whose programming is done under a link soft reset, then under full load NAK_PERIOD 4, B's client stalled for
+       1500 cycles with sixteen lost first transmissions, and six codewords
+       in a row lost on A's lane 3
+     - no RX lane queue overflow (a_no_overflow), no lane sending two flits
+       of one kind (DATA of one bank, NAK, INIT) in consecutive slots, at
+       least 500 INIT flits each way and 100 NAK flits from B, every lost
+       flit replayed, CNT_DUP as the model predicts
 
 The release column gives the release whose feature or target the test
 proves. Every test in the table is in the suite (dv/tb/tests.mk) and runs on
@@ -396,7 +406,8 @@ Each counterexample of the protocol models is covered by a top-level test
 top_traffic_pam4x8 checks CNT_ACK_ERR stays zero while acks are reordered by
 skew, and top_random_errors and top_seq_wrap_replay run replays against
 incoming acks while gfl_replay_checker asserts that every replay read lies in
-[O, N). The tests below cover the other five.
+[O, N). The tests below cover the other five, and the replay pipeline
+model's counterexamples of rows 31 to 34.
 
 .. list-table::
    :header-rows: 1
@@ -433,6 +444,38 @@ incoming acks while gfl_replay_checker asserts that every replay read lies in
      - LANE_DATA_EN clears one lane while more than 4096 flits pass on the
        others
      - CNT_LOST and CNT_NAK_TX zero
+   * - top_timeout_first_flit
+     - 31
+     - ACK_TIMEOUT 150, below the round trip, and lone flits of one or two
+       numbers after idle spells of 400 to 2050 cycles, the first of them
+       flit 0 of the session
+     - no replay on the lanes earlier than ACK_TIMEOUT less 60 cycles after
+       its flit's first transmission, each replay the flit written at its
+       number, CNT_ACK_TIMEOUT within 12 of the timeout replays
+   * - top_recheck_waiting
+     - 32
+     - A's LANE_DATA_EN 0x0F, so replays leave on four lanes, NAK_PERIOD 4
+       and HOLDOFF_PERIOD 160, and three runs of eight consecutive first
+       transmissions lost under full load, so that numbers are read again
+       and wait for room while their acks arrive
+     - every replay on lanes 0 to 3, none leaving more than 250 cycles after
+       the ack of its number reached A, CNT_DUP and CNT_REPLAY_FLITS as the
+       model predicts
+   * - top_ready_sees_beat
+     - 33
+     - WINDOW 2, 3, 4 and 5 in turn, beats of one and two flits back to back
+       at full rate
+     - A never holds more than WINDOW numbers past the newest ack at its
+       pins, each window filled, counters as in a strict traffic test
+   * - top_clear_delayed
+     - 34
+     - HOLDOFF_PERIOD 150000, lone flits S with ACK_TIMEOUT swept over 60
+       values across their round trip, then each S + 1024 lost inside the
+       same holdoff period
+     - every S + 1024 replayed at its first NAK in one round of two copies,
+       within 3000 cycles of its loss, the sweep crossing the round trip,
+       and the rounds in which an ack timeout counted with no replay (the
+       ack overtook the read) reported
 
 Unit tests
 ----------
@@ -1115,6 +1158,29 @@ suite and check what the traffic tests check.
    * - top_cover_holdoff_skip
      - NAK_PERIOD 300, HOLDOFF_PERIOD 3000, a flit and its first replay lost
      - holdoff_skip
+   * - top_crc_error_replay
+     - lane delay 80, six of A's first transmissions each changed by adding
+       onto its codeword a valid codeword whose only message bit lies in that
+       flit, built with the C encoder and checked against the worked example
+       of the Interface specification
+     - rx_drop_kind (CRC error), with B's CNT_CRC_ERR six, every changed flit
+       replayed in one round of two copies and the other counters as in a
+       strict traffic test
+   * - top_meet_ack_nak
+     - NAK_PERIOD 1, HOLDOFF_PERIOD 4096, B's LANE_DATA_EN 0x01, three
+       bursts of A's DATA with the codeword of each burst's last flit lost,
+       so B's one NAK lane is full of NAKs naming that flit when its replay
+       is delivered
+     - meet_ack_nak, with at least one NAK flit from B carrying as its ack a
+       number its bitmap names, one replay round per lost flit, CNT_NAK_DROP
+       at most the NAK flits that arrived intact
+   * - top_timeout_meets_nak
+     - B's client stalled twice for 2500 cycles under full load with A's
+       ACK_TIMEOUT at 30 meanwhile, and eight consecutive first transmissions
+       lost in each stall
+     - the ack timeout's read of O meeting a scanned candidate
+       (gfl_replay_checker), CNT_ACK_TIMEOUT within four of the replays
+       only the timeout explains, every lost flit replayed
 
 Mutants
 -------

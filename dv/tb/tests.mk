@@ -64,7 +64,15 @@ TOP_TESTS := \
 	top_replay_lost_holdoff \
 	top_lane_remove_nak \
 	top_lane_readd_fast \
-	top_rst_n_no_false_loss
+	top_rst_n_no_false_loss \
+	top_crc_error_replay \
+	top_meet_ack_nak \
+	top_timeout_meets_nak \
+	top_timeout_first_flit \
+	top_recheck_waiting \
+	top_ready_sees_beat \
+	top_clear_delayed \
+	top_rx_queue_stress
 
 TESTS += $(TOP_TESTS)
 
