@@ -590,9 +590,12 @@ Slot alternation
 
 We close both at the sprayer with one rule, which the interface specification
 states under Transmit: a lane never sends two flits of one kind in consecutive
-slots. The kinds are DATA of each bank (seq[1:0]), NAK and INIT, which are the
+slots. The kinds are DATA of each bank (seq[1:0]) and NAK, which are the
 classes the merge cannot pair. NULL and STATUS pair with everything and break
-a run.
+a run. INIT now pairs with INIT as well, because a side in INIT fills every
+empty slot with an INIT, and the merge keeps the first of two. The sprayer
+still spaces the INITs it queues, which costs nothing and keeps the scheduled
+INITs of every lane apart.
 
 The rule bounds the queues for any lane skew:
 

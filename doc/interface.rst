@@ -493,11 +493,13 @@ written into the queues as follows.
   restarted lane before it relocks would be lost.
 * INIT and STATUS go on every running lane.
 * A lane never sends two flits of one kind in consecutive slots, where the
-  kinds are DATA of each bank (seq[1:0]), NAK and INIT. A flit that would
-  follow one of its own kind goes to another lane that may take it, or waits
-  until a flit of another kind or a NULL has taken the slot after. This keeps
-  the far RX lane queues within two flits whatever the lane skew
-  (Microarchitecture, Slot alternation).
+  kinds are DATA of each bank (seq[1:0]) and NAK. A flit that would follow
+  one of its own kind goes to another lane that may take it, or waits until a
+  flit of another kind or a NULL has taken the slot after. This keeps the far
+  RX lane queues within two flits whatever the lane skew (Microarchitecture,
+  Slot alternation). A queued INIT also never follows a queued INIT, but the
+  INIT a side in INIT forms in an empty slot can, because the RX merge pairs
+  INIT flits.
 
 Adding and removing a lane
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -390,7 +390,7 @@ Top-level tests
        1500 cycles with sixteen lost first transmissions, and six codewords
        in a row lost on A's lane 3
      - no RX lane queue overflow (a_no_overflow), no lane sending two flits
-       of one kind (DATA of one bank, NAK, INIT) in consecutive slots, at
+       of one kind (DATA of one bank, NAK) in consecutive slots, at
        least 500 INIT flits each way and 100 NAK flits from B, every lost
        flit replayed, CNT_DUP as the model predicts
 
