@@ -50,8 +50,15 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN
-export CORE_UTILIZATION ?= 40
+# Cells are padded by two sites a side in global placement and one in detailed
+# placement, and the core is sized for 30% utilization. At 40% and unpadded,
+# gfl_align (mux-dense, about 12 pins per um2) had no global routing overflow
+# but left thousands of M2 end-of-line and spacing violations in detailed
+# routing, because abutted ASAP7 cells leave too few M2 tracks for pin access.
+export CORE_UTILIZATION ?= 30
 export PLACE_DENSITY ?= 0.55
+export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT ?= 2
+export CELL_PAD_IN_SITES_DETAIL_PLACEMENT ?= 1
 
 # TIMING REPAIR
 # Hold is repaired with a 20 ps margin, because the repair works on estimated
