@@ -10,7 +10,7 @@ PNR_ORFS = env TMPDIR=/tmp TERM=xterm $(MAKE) -j1 --no-print-directory -C $(FLOW
 	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_BUILD)/orfs \
 	NUM_CORES=$(PNR_CORES) SYN_NUM_LANES=$(SYN_LANES)
 
-.PHONY: pnr $(addprefix pnr-,$(SYN_UNITS))
+.PHONY: pnr $(addprefix pnr-,$(filter-out gfl_top,$(SYN_ALL_UNITS)))
 
 pnr: synth-check
 	@mkdir -p $(PNR_BUILD)
@@ -18,7 +18,7 @@ pnr: synth-check
 	@$(PYTHON) syn/pnr_report.py --dir $(PNR_BUILD) $(PNR_UNITS)
 
 # One unit from a clean start: synthesis to detailed routing, then timing
-$(addprefix pnr-,$(SYN_UNITS)): pnr-%: synth-check
+$(addprefix pnr-,$(filter-out gfl_top,$(SYN_ALL_UNITS))): pnr-%: synth-check
 	@mkdir -p $(PNR_BUILD)/$*
 	@rm -f $(PNR_BUILD)/$*/summary.txt $(PNR_BUILD)/$*/timing.rpt $(PNR_BUILD)/$*/$*.v
 	@echo "pnr: $* started"
@@ -38,10 +38,10 @@ $(addprefix pnr-,$(SYN_UNITS)): pnr-%: synth-check
 	echo "pnr: $* done ($$(($$(date +%s) - start)) s)"
 
 # GATE-LEVEL CHECK OF ROUTED UNITS
-# The routed netlists of the small control units run their reset testbench in
+# The routed netlist of every unit in PNR_UNITS runs its reset testbench in
 # Icarus from unknown values, first on the RTL to check the testbench. A
 # missing netlist fails the check rather than starting a layout run.
-GLS_LAYOUT_UNITS := gfl_link_ctrl gfl_align
+GLS_LAYOUT_UNITS := $(PNR_UNITS)
 GLS_LAYOUT_NAMES := $(foreach unit,$(GLS_LAYOUT_UNITS),gls_$(unit:gfl_%=%)_rtl gls_$(unit:gfl_%=%)_netlist)
 
 .PHONY: gls-layout $(addprefix gls-,$(GLS_LAYOUT_UNITS))
@@ -53,7 +53,7 @@ $(addprefix gls-,$(GLS_LAYOUT_UNITS)): gls-gfl_%:
 	@rm -f $(GLS_BUILD)/results/gls_$*_rtl $(GLS_BUILD)/results/gls_$*_netlist
 	@test -f $(PNR_BUILD)/gfl_$*/gfl_$*.v || \
 	  { echo "gls: gls_$*_netlist FAILED, no routed netlist, run make pnr-gfl_$* first"; exit 1; }
-	@iverilog -g2012 -Irtl/include -s tb_gls_$* -o $(GLS_BUILD)/$*_rtl.vvp \
+	@iverilog -g2012 -Irtl/include -y rtl -s tb_gls_$* -o $(GLS_BUILD)/$*_rtl.vvp \
 	  syn/gls/tb_gls_$*.v rtl/gfl_$*.v
 	@iverilog -g2012 -Irtl/include -s tb_gls_$* -o $(GLS_BUILD)/$*_netlist.vvp \
 	  syn/gls/tb_gls_$*.v $(PNR_BUILD)/gfl_$*/gfl_$*.v $(GLS_CELLS) \

@@ -6,7 +6,9 @@ SYN_BUILD = $(abspath $(BUILD))/syn
 # The longest runs come first, so that they start first
 SYN_UNITS ?= gfl_rx_extract gfl_spray gfl_rs_dec gfl_replay gfl_fec_enc gfl_reseq \
 	gfl_regs gfl_align gfl_link_ctrl
-SYN_ALL_UNITS := $(sort $(SYN_UNITS) gfl_top)
+# The decoder's sub-blocks can be synthesized and laid out on their own
+SYN_SUB_UNITS := gfl_rs_syndrome gfl_rs_ribm gfl_rs_roots gfl_rs_forney
+SYN_ALL_UNITS := $(sort $(SYN_UNITS) $(SYN_SUB_UNITS) gfl_top)
 SYN_JOBS ?= 2
 SYN_CORES ?= 2
 SYN_LANES ?= 8
