@@ -14,6 +14,7 @@ module tb_gls_link_ctrl;
 
   // INPUTS
   reg cfg_link_rst;
+  reg cfg_link_rst_set;
   reg [GFL_TIMER_W-1:0] cfg_init_period;
   reg [GFL_TIMER_W-1:0] cfg_status_period;
   reg [GFL_TIMER_W-1:0] cfg_linkdown_timeout;
@@ -30,6 +31,7 @@ module tb_gls_link_ctrl;
   wire lc_link_up;
   wire [1:0] lc_link_state;
   wire lc_flush;
+  wire lc_reinit_next;
   wire [GFL_EPOCH_W-1:0] lc_epoch;
   wire [GFL_EPOCH_W-1:0] lc_peer_epoch;
   wire lc_peer_epoch_valid;
@@ -46,6 +48,7 @@ module tb_gls_link_ctrl;
       .clk                  (clk),
       .rst_n                (rst_n),
       .cfg_link_rst         (cfg_link_rst),
+      .cfg_link_rst_set     (cfg_link_rst_set),
       .cfg_init_period      (cfg_init_period),
       .cfg_status_period    (cfg_status_period),
       .cfg_linkdown_timeout (cfg_linkdown_timeout),
@@ -60,6 +63,7 @@ module tb_gls_link_ctrl;
       .lc_link_up           (lc_link_up),
       .lc_link_state        (lc_link_state),
       .lc_flush             (lc_flush),
+      .lc_reinit_next       (lc_reinit_next),
       .lc_epoch             (lc_epoch),
       .lc_peer_epoch        (lc_peer_epoch),
       .lc_peer_epoch_valid  (lc_peer_epoch_valid),
@@ -74,10 +78,11 @@ module tb_gls_link_ctrl;
   );
 
   // Every output of the unit, for the known-value check
-  wire [5+4*GFL_EPOCH_W+7-1:0] outputs_all = {
+  wire [5+4*GFL_EPOCH_W+8-1:0] outputs_all = {
     lc_link_up,
     lc_link_state,
     lc_flush,
+    lc_reinit_next,
     lc_epoch,
     lc_peer_epoch,
     lc_peer_epoch_valid,
@@ -127,6 +132,7 @@ module tb_gls_link_ctrl;
 
     rst_n = 1'b0;
     cfg_link_rst = 1'b0;
+    cfg_link_rst_set = 1'b0;
     cfg_init_period = 20'd16;
     cfg_status_period = 20'd32;
     cfg_linkdown_timeout = 20'd120;
@@ -158,7 +164,9 @@ module tb_gls_link_ctrl;
       ex_init_rx_echo_valid = $random(seed);
       ex_init_rx_echo_epoch = $random(seed);
       ex_init_rx_sender_up = $random(seed);
-      cfg_link_rst = ({$random(seed)} % 97) == 0;
+      // LINK_CTRL bit 0 rises the cycle after its early warning, as from gfl_regs
+      cfg_link_rst = cfg_link_rst_set;
+      cfg_link_rst_set = ({$random(seed)} % 97) == 0;
       #(HALF_PERIOD - 0.2);
       check_known("after reset");
     end
