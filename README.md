@@ -142,27 +142,66 @@ and tap cells. syn/README.rst describes the flow and its reports.
 
 | unit | cells | area um2 | unrouted nets | DRC | WC setup | WC hold | BC setup | BC hold | target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| gfl_link_ctrl | 1,152 | 149.4 | 0 | 0 | 1418.5 | 14.2 | 1554.9 | 4.9 | `make pnr-gfl_link_ctrl` |
+| gfl_link_ctrl | 1,237 | 155.0 | 0 | 0 | 1686.5 | 55.6 | 1978.5 | 23.6 | `make pnr-gfl_link_ctrl` |
 
-Only gfl_link_ctrl was laid out in full. Its run was made with a hold repair
-margin of 0, before HOLD_SLACK_MARGIN was set to 20 ps in syn/config.mk, and
-has not been repeated with the margin. gfl_align was started with `make
-pnr-gfl_align` and stopped in its second detailed routing pass, after about an
-hour, so it has no routed figures. Its global routing had no overflow, and the
-flow's report after global routing (estimated parasitics, worst of both
-corners) gives 953.5 ps of setup slack and 37.1 ps of hold slack, with about
-1,500 hold buffers. The first detailed routing pass left 4,566 DRC violations
-and the second had brought them to 2,829 at 70% when the run was stopped. These
-are interim figures and not the routed check of the table. gfl_regs (10,314
-cells) was not started for lack of time. The other units were not run because
-they are above 15,000 cells (gfl_fec_enc at 31,130, the rest above 77,000).
-Units above 40,000 cells must be laid out one at a time with more memory than
-was free here, or at a reduced NUM_LANES.
+The gfl_link_ctrl run has the 20 ps hold repair margin and the floorplan
+settings below. Its routed netlist passes the reset check (`make
+gls-gfl_link_ctrl`, seed 1).
 
-The routed gfl_link_ctrl netlist passes its reset check (`make
-gls-gfl_link_ctrl`, every output known from reset on, seed 1). `make gls` also
-checks the routed gfl_align netlist, so it fails until a gfl_align layout has
-been made. OpenSTA warns (STA-1111) that the FF library of the platform has
+An earlier gfl_align run, at 40% utilization with abutted cells, had no
+global routing overflow but left 4,566 violations after the first detailed
+routing pass, 2,019 of them M2 end-of-line keep-out and most of the rest M2
+and M3 spacing and shorts. Pin placement is not the cause, because the 390
+ports take 390 of 2,264 pin slots. The placed unit has about 12.6 cell pins
+per um2 of core, mostly in AND-OR and OR cells of the shifter, and ASAP7
+cells are reached on M2. We now size the core for 30% utilization and pad
+every cell by two sites a side in global placement and one in detailed
+placement (syn/config.mk), for every unit.
+
+gfl_align and gfl_regs were then started side by side with these settings.
+The kernel stopped both for lack of memory during their first detailed
+routing pass, when other builds had taken the machine's memory (the router
+held 3.8 GB for gfl_align). By then the gfl_align pass had 2,293 violations
+at 80% of the die, against 2,678 at 80% in the earlier run on a die a third
+smaller, so the density of violations fell by about a third. gfl_align was
+resumed from its global routing and had not finished when this round
+closed, so it has no routed figures. gfl_regs was not resumed for lack of
+memory and time. After global routing (estimated parasitics, worst of both
+corners) the two units had no overflow and the following slacks.
+
+| unit | placed instances | hold buffers | setup ps | hold ps |
+| --- | --- | --- | --- | --- |
+| gfl_align | 10,157 | 1,527 | 943.6 | 37.5 |
+| gfl_regs | 14,744 | 2,130 | 1106.8 | 39.9 |
+
+These are interim figures, not the routed check of the table.
+
+The decoder can be laid out by its sub-blocks, which `make synth-<unit>`
+gives as follows on this round's RTL.
+
+| unit | cells | flops | area um2 | worst slack ps |
+| --- | --- | --- | --- | --- |
+| gfl_rs_syndrome | 10,476 | 301 | 1,658 | 1729.3 |
+| gfl_rs_ribm | 26,362 | 934 | 3,211 | 1957.4 |
+| gfl_rs_roots | 6,537 | 361 | 1,035 | 1850.8 |
+| gfl_rs_forney | 37,935 | 2,152 | 5,116 | 1999.8 |
+
+gfl_rs_syndrome, gfl_rs_ribm, gfl_rs_roots and gfl_fec_enc (31,130 cells)
+have `make pnr-<unit>` targets and reset testbenches for their routed
+netlists, but were not laid out, because no second layout could be started
+safely beside gfl_align in the memory left free. gfl_rs_forney is too large
+for a layout run here.
+
+Units above 40,000 cells (gfl_spray, gfl_rx_extract, gfl_replay, gfl_reseq,
+and gfl_rs_dec whole) are not laid out whole on this machine. The detailed
+router holds about 4 GB for a 10,000-cell unit with two threads, and a
+30,000-cell unit about 9 GB, so units of 77,000 to 244,000 cells need more
+memory than the 23 GB shared by every build here, and many hours of routing
+with two threads.
+
+`make gls` checks the routed netlist of every unit in PNR_UNITS from reset
+with every flop unknown, so it fails until gfl_align and gfl_regs have been
+laid out. OpenSTA warns (STA-1111) that the FF library of the platform has
 timing groups on its XOR2, XNOR2 and HA cells that the SS library lacks. We
 have not checked which delays those arcs get at BC.
 
@@ -181,5 +220,5 @@ have not checked which delays those arcs get at BC.
 - The mutants of the units tested at the top level (sprayer, replay buffer, extractor, resequencer, registers, link control, 21 rows) have not been run. Each needs its own build of the top-level testbench, about 2.5 GB per compiler job and several minutes, so they are not in CI and those units' mutant shares are unmet. Mutants M06, M07, M20, M23 and M28 left the table because their lines were rewritten.
 - Three formal proofs fail (formal/known_failures.txt): reseq_window and reseq_data no longer elaborate, because their harness reads a resequencer register (out_shown_q) that went when the client port was made to leave straight from flops, and spray_ingress fails in its base case, because its harness leaves the new early warnings of a re-initialization (cfg_link_rst_set, lc_reinit_next) unconnected. Their harnesses need those inputs constrained as the link_ctrl harness does. The properties' SVA twins in the bound checkers pass in every top-level test.
 - The replay buffer has no formal proof yet, and the decoder's proof is bounded (depth 28 at 5-beat codewords).
-- gfl_top at eight lanes has not been synthesized as one design. Layout has run only on gfl_link_ctrl (see Layout). The gfl_align layout did not finish, the gfl_regs layout was not run, and the gfl_link_ctrl layout was made before the 20 ps hold repair margin was set.
-- `make gls` fails because no gfl_align layout has completed, and its gate-level reset check needs the routed netlist.
+- gfl_top at eight lanes has not been synthesized as one design. Only gfl_link_ctrl has a completed layout (see Layout). The gfl_align and gfl_regs layouts were stopped for lack of memory in detailed routing, and gfl_fec_enc and the decoder's sub-blocks were not laid out.
+- `make gls` fails because gfl_align and gfl_regs have no routed netlist for their gate-level reset checks.
