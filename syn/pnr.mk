@@ -43,12 +43,13 @@ $(addprefix pnr-,$(filter-out gfl_top,$(SYN_ALL_UNITS))): pnr-%: synth-check
 # missing netlist fails the check rather than starting a layout run.
 GLS_LAYOUT_UNITS := $(PNR_UNITS)
 GLS_LAYOUT_NAMES := $(foreach unit,$(GLS_LAYOUT_UNITS),gls_$(unit:gfl_%=%)_rtl gls_$(unit:gfl_%=%)_netlist)
+GLS_TB_UNITS := $(filter-out gfl_rams,$(patsubst syn/gls/tb_gls_%.v,gfl_%,$(wildcard syn/gls/tb_gls_*.v)))
 
-.PHONY: gls-layout $(addprefix gls-,$(GLS_LAYOUT_UNITS))
+.PHONY: gls-layout $(addprefix gls-,$(GLS_TB_UNITS))
 
 gls-layout: $(addprefix gls-,$(GLS_LAYOUT_UNITS))
 
-$(addprefix gls-,$(GLS_LAYOUT_UNITS)): gls-gfl_%:
+$(addprefix gls-,$(GLS_TB_UNITS)): gls-gfl_%:
 	@mkdir -p $(GLS_BUILD)
 	@rm -f $(GLS_BUILD)/results/gls_$*_rtl $(GLS_BUILD)/results/gls_$*_netlist
 	@test -f $(PNR_BUILD)/gfl_$*/gfl_$*.v || \

@@ -190,7 +190,14 @@ gfl_rs_syndrome, gfl_rs_ribm, gfl_rs_roots and gfl_fec_enc (31,130 cells)
 have `make pnr-<unit>` targets and reset testbenches for their routed
 netlists, but were not laid out, because no second layout could be started
 safely beside gfl_align in the memory left free. gfl_rs_forney is too large
-for a layout run here.
+for a layout run here. The new reset testbenches were run on the RTL and, for
+the decoder's sub-blocks, on their synthesized (not routed) netlists. Those
+of gfl_rs_ribm, gfl_rs_roots and gfl_rs_forney pass on the netlist. The
+gfl_rs_syndrome netlist gives unknown syndromes for the first codeword after
+power-up, although the RTL, from the same unknown start, gives known ones,
+and every later codeword is known. Synthesis has merged the beat_start mask
+of the old syndromes into the XOR trees, so this looks like X pessimism of
+the gate models rather than a fault, but it has not been shown.
 
 Units above 40,000 cells (gfl_spray, gfl_rx_extract, gfl_replay, gfl_reseq,
 and gfl_rs_dec whole) are not laid out whole on this machine. The detailed
