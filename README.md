@@ -161,9 +161,10 @@ placement (syn/config.mk), for every unit.
 gfl_align and gfl_regs were then started side by side with these settings.
 The kernel stopped both for lack of memory during their first detailed
 routing pass, when other builds had taken the machine's memory (the router
-held 3.8 GB for gfl_align). By then the gfl_align pass had 2,293 violations
-at 80% of the die, against 2,678 at 80% in the earlier run on a die a third
-smaller, so the density of violations fell by about a third. gfl_align was
+held 3.8 GB for gfl_align). By then the gfl_align pass was 80% through with
+2,293 violations, against 2,678 at the same point of the earlier run, whose
+die was a quarter smaller, so the violations per unit area fell by about a
+third. gfl_align was
 resumed from its global routing and had not finished when this round
 closed, so it has no routed figures. gfl_regs was not resumed for lack of
 memory and time. After global routing (estimated parasitics, worst of both
