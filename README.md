@@ -158,17 +158,19 @@ cells are reached on M2. We now size the core for 30% utilization and pad
 every cell by two sites a side in global placement and one in detailed
 placement (syn/config.mk), for every unit.
 
-gfl_align and gfl_regs were then started side by side with these settings.
-The kernel stopped both for lack of memory during their first detailed
-routing pass, when other builds had taken the machine's memory (the router
-held 3.8 GB for gfl_align). By then the gfl_align pass was 80% through with
-2,293 violations, against 2,678 at the same point of the earlier run, whose
-die was a quarter smaller, so the violations per unit area fell by about a
-third. gfl_align was
-resumed from its global routing and had not finished when this round
-closed, so it has no routed figures. gfl_regs was not resumed for lack of
-memory and time. After global routing (estimated parasitics, worst of both
-corners) the two units had no overflow and the following slacks.
+gfl_align and gfl_regs were then started side by side with these settings. The
+kernel stopped both for lack of memory during their first detailed routing
+pass, when other builds had taken the machine's memory (the router held 3.8 GB
+for gfl_align). By then the gfl_align pass was 80% through with 2,293
+violations, against 2,678 at the same point of the earlier run, whose die was
+a quarter smaller, so the violations per unit area fell by about a third.
+gfl_align was resumed from its global routing. Its first pass ended with 3,950
+violations (4,566 in the earlier run), 1,848 of them M2 end-of-line keep-out
+(2,019), so the padding eases pin access but does not remove the problem. The
+run had not finished when this round closed and has no routed figures.
+gfl_regs was not resumed for lack of memory and time. After global routing
+(estimated parasitics, worst of both corners) the two units had no overflow
+and the following slacks.
 
 | unit | placed instances | hold buffers | setup ps | hold ps |
 | --- | --- | --- | --- | --- |
