@@ -189,18 +189,26 @@ gives as follows on this round's RTL.
 | gfl_rs_roots | 6,537 | 361 | 1,035 | 1850.8 |
 | gfl_rs_forney | 37,935 | 2,152 | 5,116 | 1999.8 |
 
-gfl_rs_syndrome, gfl_rs_ribm, gfl_rs_roots and gfl_fec_enc (31,130 cells)
-have `make pnr-<unit>` targets and reset testbenches for their routed
-netlists, but were not laid out, because no second layout could be started
-safely beside gfl_align in the memory left free. gfl_rs_forney is too large
-for a layout run here. The new reset testbenches were run on the RTL and, for
-the decoder's sub-blocks, on their synthesized (not routed) netlists. Those
-of gfl_rs_ribm, gfl_rs_roots and gfl_rs_forney pass on the netlist. The
-gfl_rs_syndrome netlist gives unknown syndromes for the first codeword after
-power-up, although the RTL, from the same unknown start, gives known ones,
-and every later codeword is known. Synthesis has merged the beat_start mask
-of the old syndromes into the XOR trees, so this looks like X pessimism of
-the gate models rather than a fault, but it has not been shown.
+`make pnr-gfl_rs_roots` was started beside the resumed gfl_align and stopped
+in clock tree synthesis with RSZ-0060 (maximum buffer count). Hold repair
+found 325 endpoints failing, the worst by 139.5 ps (load to scan_active),
+almost all of them flops loaded straight from the lambda and omega ports
+(lambda_start, omega_start). It inserted 1,548 hold buffers on 7,545 placed
+instances and still left -41.7 ps (total -3,433 ps). Those ports have a
+minimum input delay of 0 against a propagated clock, so every such path must
+make up the whole clock insertion delay and the 20 ps margin in buffers.
+gfl_rs_syndrome, gfl_rs_ribm and gfl_fec_enc (31,130 cells) have `make
+pnr-<unit>` targets and reset testbenches for their routed netlists, but were
+not laid out, because no further layout could be started safely beside
+gfl_align in the time and memory left. gfl_rs_forney is too large for a layout
+run here. The new reset testbenches were run on the RTL and, for the decoder's
+sub-blocks, on their synthesized (not routed) netlists. Those of gfl_rs_ribm,
+gfl_rs_roots and gfl_rs_forney pass on the netlist. The gfl_rs_syndrome
+netlist gives unknown syndromes for the first codeword after power-up,
+although the RTL, from the same unknown start, gives known ones, and every
+later codeword is known. Synthesis has merged the beat_start mask of the old
+syndromes into the XOR trees, so this looks like X pessimism of the gate
+models rather than a fault, but it has not been shown.
 
 Units above 40,000 cells (gfl_spray, gfl_rx_extract, gfl_replay, gfl_reseq,
 and gfl_rs_dec whole) are not laid out whole on this machine. The detailed
