@@ -218,8 +218,8 @@ memory than the 23 GB shared by every build here, and many hours of routing
 with two threads.
 
 `make gls` checks the routed netlist of every unit in PNR_UNITS from reset
-with every flop unknown, so it fails until gfl_align and gfl_regs have been
-laid out. OpenSTA warns (STA-1111) that the FF library of the platform has
+with every flop unknown, so it fails until gfl_align, gfl_regs and
+gfl_rs_roots have been laid out. OpenSTA warns (STA-1111) that the FF library of the platform has
 timing groups on its XOR2, XNOR2 and HA cells that the SS library lacks. We
 have not checked which delays those arcs get at BC.
 
@@ -238,5 +238,5 @@ have not checked which delays those arcs get at BC.
 - The mutants of the units tested at the top level (sprayer, replay buffer, extractor, resequencer, registers, link control, 21 rows) have not been run. Each needs its own build of the top-level testbench, about 2.5 GB per compiler job and several minutes, so they are not in CI and those units' mutant shares are unmet. Mutants M06, M07, M20, M23 and M28 left the table because their lines were rewritten.
 - Three formal proofs fail (formal/known_failures.txt): reseq_window and reseq_data no longer elaborate, because their harness reads a resequencer register (out_shown_q) that went when the client port was made to leave straight from flops, and spray_ingress fails in its base case, because its harness leaves the new early warnings of a re-initialization (cfg_link_rst_set, lc_reinit_next) unconnected. Their harnesses need those inputs constrained as the link_ctrl harness does. The properties' SVA twins in the bound checkers pass in every top-level test.
 - The replay buffer has no formal proof yet, and the decoder's proof is bounded (depth 28 at 5-beat codewords).
-- gfl_top at eight lanes has not been synthesized as one design. Only gfl_link_ctrl has a completed layout (see Layout). The gfl_align and gfl_regs layouts were stopped for lack of memory in detailed routing, and gfl_fec_enc and the decoder's sub-blocks were not laid out.
-- `make gls` fails because gfl_align and gfl_regs have no routed netlist for their gate-level reset checks.
+- gfl_top at eight lanes has not been synthesized as one design. Only gfl_link_ctrl has a completed layout (see Layout). The gfl_align and gfl_regs layouts were stopped for lack of memory in detailed routing, gfl_rs_roots stopped in clock tree synthesis at the hold buffer limit, and gfl_fec_enc and the other sub-blocks of the decoder were not laid out.
+- `make gls` fails because gfl_align, gfl_regs and gfl_rs_roots have no routed netlist for their gate-level reset checks.
