@@ -201,8 +201,10 @@ gfl_rs_syndrome, gfl_rs_ribm and gfl_fec_enc (31,130 cells) have `make
 pnr-<unit>` targets and reset testbenches for their routed netlists, but were
 not laid out, because no further layout could be started safely beside
 gfl_align in the time and memory left. gfl_rs_forney is too large for a layout
-run here. The new reset testbenches were run on the RTL and, for the decoder's
-sub-blocks, on their synthesized (not routed) netlists. Those of gfl_rs_ribm,
+run here.
+
+The new reset testbenches were run on the RTL and, for the decoder's sub-
+blocks, on their synthesized (not routed) netlists. Those of gfl_rs_ribm,
 gfl_rs_roots and gfl_rs_forney pass on the netlist. The gfl_rs_syndrome
 netlist gives unknown syndromes for the first codeword after power-up,
 although the RTL, from the same unknown start, gives known ones, and every
@@ -212,16 +214,16 @@ models rather than a fault, but it has not been shown.
 
 Units above 40,000 cells (gfl_spray, gfl_rx_extract, gfl_replay, gfl_reseq,
 and gfl_rs_dec whole) are not laid out whole on this machine. The detailed
-router holds about 4 GB for a 10,000-cell unit with two threads, and a
-30,000-cell unit about 9 GB, so units of 77,000 to 244,000 cells need more
-memory than the 23 GB shared by every build here, and many hours of routing
-with two threads.
+router holds about 4 GB for a 10,000-cell unit with two threads, and we expect
+about 9 GB for a 30,000-cell unit, so units of 77,000 to 244,000 cells need
+more memory than the 23 GB shared by every build here, and many hours of
+routing with two threads.
 
 `make gls` checks the routed netlist of every unit in PNR_UNITS from reset
 with every flop unknown, so it fails until gfl_align, gfl_regs and
-gfl_rs_roots have been laid out. OpenSTA warns (STA-1111) that the FF library of the platform has
-timing groups on its XOR2, XNOR2 and HA cells that the SS library lacks. We
-have not checked which delays those arcs get at BC.
+gfl_rs_roots have been laid out. OpenSTA warns (STA-1111) that the FF library
+of the platform has timing groups on its XOR2, XNOR2 and HA cells that the SS
+library lacks. We have not checked which delays those arcs get at BC.
 
 ## Known issues
 
