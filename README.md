@@ -166,11 +166,12 @@ violations, against 2,678 at the same point of the earlier run, whose die was
 a quarter smaller, so the violations per unit area fell by about a third.
 gfl_align was resumed from its global routing. Its first pass ended with 3,950
 violations (4,566 in the earlier run), 1,848 of them M2 end-of-line keep-out
-(2,019), so the padding eases pin access but does not remove the problem. The
-run had not finished when this round closed and has no routed figures.
-gfl_regs was not resumed for lack of memory and time. After global routing
-(estimated parasitics, worst of both corners) the two units had no overflow
-and the following slacks.
+(2,019). The second pass brought them to 539 (303 M2 end-of-line keep-out),
+where the earlier run still had 2,829 at 70% of its second pass, so the
+padding makes the router converge. The run was still routing when this round
+closed and has no routed figures. gfl_regs was not resumed for lack of memory
+and time. After global routing (estimated parasitics, worst of both corners)
+the two units had no overflow and the following slacks.
 
 | unit | placed instances | hold buffers | setup ps | hold ps |
 | --- | --- | --- | --- | --- |
