@@ -166,12 +166,13 @@ violations, against 2,678 at the same point of the earlier run, whose die was
 a quarter smaller, so the violations per unit area fell by about a third.
 gfl_align was resumed from its global routing. Its first pass ended with 3,950
 violations (4,566 in the earlier run), 1,848 of them M2 end-of-line keep-out
-(2,019). The second pass brought them to 539 (303 M2 end-of-line keep-out),
-where the earlier run still had 2,829 at 70% of its second pass, so the
-padding makes the router converge. The run was still routing when this round
-closed and has no routed figures. gfl_regs was not resumed for lack of memory
-and time. After global routing (estimated parasitics, worst of both corners)
-the two units had no overflow and the following slacks.
+(2,019). The second pass brought them to 539 (303 M2 end-of-line keep-out) and
+the third to 387, where the earlier run still had 2,829 at 70% of its second
+pass, so the padding lets the router converge. We stopped the run halfway
+through the fourth pass (282 violations) when this round closed, so it has no
+routed figures. gfl_regs was not resumed for lack of memory and time. After
+global routing (estimated parasitics, worst of both corners) the two units had
+no overflow and the following slacks.
 
 | unit | placed instances | hold buffers | setup ps | hold ps |
 | --- | --- | --- | --- | --- |
@@ -241,5 +242,5 @@ library lacks. We have not checked which delays those arcs get at BC.
 - The mutants of the units tested at the top level (sprayer, replay buffer, extractor, resequencer, registers, link control, 21 rows) have not been run. Each needs its own build of the top-level testbench, about 2.5 GB per compiler job and several minutes, so they are not in CI and those units' mutant shares are unmet. Mutants M06, M07, M20, M23 and M28 left the table because their lines were rewritten.
 - Three formal proofs fail (formal/known_failures.txt): reseq_window and reseq_data no longer elaborate, because their harness reads a resequencer register (out_shown_q) that went when the client port was made to leave straight from flops, and spray_ingress fails in its base case, because its harness leaves the new early warnings of a re-initialization (cfg_link_rst_set, lc_reinit_next) unconnected. Their harnesses need those inputs constrained as the link_ctrl harness does. The properties' SVA twins in the bound checkers pass in every top-level test.
 - The replay buffer has no formal proof yet, and the decoder's proof is bounded (depth 28 at 5-beat codewords).
-- gfl_top at eight lanes has not been synthesized as one design. Only gfl_link_ctrl has a completed layout (see Layout). The gfl_align and gfl_regs layouts were stopped for lack of memory in detailed routing, gfl_rs_roots stopped in clock tree synthesis at the hold buffer limit, and gfl_fec_enc and the other sub-blocks of the decoder were not laid out.
+- gfl_top at eight lanes has not been synthesized as one design. Only gfl_link_ctrl has a completed layout (see Layout). The gfl_align layout was stopped in its fourth detailed routing pass with 282 violations left, gfl_regs for lack of memory in its first, gfl_rs_roots stopped in clock tree synthesis at the hold buffer limit, and gfl_fec_enc and the other sub-blocks of the decoder were not laid out.
 - `make gls` fails because gfl_align, gfl_regs and gfl_rs_roots have no routed netlist for their gate-level reset checks.
