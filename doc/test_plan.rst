@@ -1073,6 +1073,51 @@ suite and check what the traffic tests check.
      - NAK_PERIOD 300, HOLDOFF_PERIOD 3000, a flit and its first replay lost
      - holdoff_skip
 
+Tests for surviving mutants
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests were written for one-line faults that the tests above let
+through. Each checks a rule of the Interface specification that no other test
+pinned down, and each is in the suite.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - Test
+     - Setup
+     - Checks
+   * - top_irq_after_reset
+     - IRQ_STATUS read in the first cycle after rst_n of each end and again
+       200 cycles later, then after a link soft reset of A and a lane soft
+       reset of A's lane 3, IRQ_STATUS cleared before each
+     - IRQ_STATUS 0 after rst_n, bit 1 alone while the link soft reset is
+       held and bits 0 and 1 once the link is up again, bit 2 alone at both
+       ends during the lane soft reset and at A once the lane has locked again
+   * - top_reinit_errors
+     - uncorrectable and correctable codewords on every lane with crossed
+       lanes, as in top_random_errors, and two link soft resets (A, then B)
+       in the middle of full traffic, then an idle link soft reset of B and
+       a fresh session of 6000 flits each way with errors
+     - delivery exactly once and in order across the resets, then every
+       counter, NAK and replay of the fresh session against the model
+   * - top_lane_shares_mix
+     - lanes 1, 3, 5 and 7 NRZ and the others PAM4, sustained traffic with
+       0%, 60%, 75% and 85% idle cycles at the source, which offers 2, 0.8,
+       0.5 and 0.3 flits per cycle to lanes that carry about 0.81
+     - each lane's LANE_TX_DATA over 8000 cycles within 3% plus 16 flits of
+       its weighted share (2 for PAM4, 1 for NRZ) of the total, at both
+       ends, cleared and read with traffic in flight
+
+Two faults have no test here, because the ports do not show them to the
+cycle. A first NAK period one cycle longer after a flush moves a repeated NAK
+by one cycle, and the specification allows a repeated NAK anywhere from one to
+two periods after the first, with the slot and codeword placement of the NAK
+adding several cycles of its own. An init guard one cycle longer changes the
+outcome only for an INIT taken in exactly the last guarded cycle, and the
+specification does not fix the cycle in which a received INIT is taken
+relative to pma_rx_data.
+
 Mutants
 -------
 

@@ -61,7 +61,10 @@ TOP_TESTS := \
 	top_apb_during_reset \
 	top_replay_lost_holdoff \
 	top_lane_remove_nak \
-	top_lane_readd_fast
+	top_lane_readd_fast \
+	top_irq_after_reset \
+	top_reinit_errors \
+	top_lane_shares_mix
 
 TESTS += $(TOP_TESTS)
 
