@@ -1109,6 +1109,13 @@ pinned down, and each is in the suite.
        its weighted share (2 for PAM4, 1 for NRZ) of the total, at both
        ends, cleared and read with traffic in flight
 
+top_lane_shares_mix fails at the two lowest loads. Its prediction is the
+plain weighted share and leaves out the rule that a lane whose slot is due with
+an empty queue is served first. On seeds 1 and 2 the NRZ lanes carry up to 14%
+more than their weighted share at 75% and 85% idle, beyond the tolerance, while
+the windows at 0% and 60% idle are within it. A prediction that follows the
+slot timing of each lane is needed before the test can pass.
+
 Two faults have no test here, because the ports do not show them to the
 cycle. A first NAK period one cycle longer after a flush moves a repeated NAK
 by one cycle, and the specification allows a repeated NAK anywhere from one to
