@@ -17,4 +17,5 @@ package gfl_tb_pkg;
   `include "gfl_tb_tests_cover.svh"
   `include "gfl_tb_tests_model2.svh"
   `include "gfl_tb_tests_review3.svh"
+  `include "gfl_tb_tests_mutkill.svh"
 endpackage

@@ -72,7 +72,10 @@ TOP_TESTS := \
 	top_recheck_waiting \
 	top_ready_sees_beat \
 	top_clear_delayed \
-	top_rx_queue_stress
+	top_rx_queue_stress \
+	top_irq_after_reset \
+	top_reinit_errors \
+	top_lane_shares_mix
 
 TESTS += $(TOP_TESTS)
 
