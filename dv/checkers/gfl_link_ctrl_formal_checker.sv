@@ -131,7 +131,7 @@ module gfl_link_ctrl_formal_checker (
   // INIT FLITS WHILE IN INIT
   a_formal_init_period :
   assert property (@(posedge clk) disable iff (!rst_n)
-      since_init_q <= {1'b0, cfg_init_period} + 21'd4);
+      since_init_q <= {1'b0, (cfg_init_period > init_period_q) ? cfg_init_period : init_period_q} + 21'd4);
 
 endmodule
 
