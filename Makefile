@@ -29,7 +29,7 @@ LINT_BUILDS := rtl/gfl_top.f
 -include syn/synth.mk
 -include syn/pnr.mk
 
-.PHONY: all lint test test-runs coverage elab model mutants clean $(TESTS)
+.PHONY: all lint test test-runs coverage elab model mutants mutants-eqy clean $(TESTS)
 
 all: lint test elab
 
@@ -87,6 +87,12 @@ MUTANT_SCHEMA_UNITS ?= gfl_spray gfl_replay gfl_rx_extract gfl_reseq gfl_regs gf
 
 mutants:
 	@JOBS=$(JOBS) VRUN="$(VRUN)" scripts/run_mutants.sh --schema "$(MUTANT_SCHEMA_UNITS)" $(MUTANT_UNITS)
+
+# Equivalence proofs of waived rows, one dv/mutants/eqy/ID.eqy each
+MUTANT_EQY_ROWS ?= $(sort $(basename $(notdir $(wildcard dv/mutants/eqy/M*.eqy))))
+
+mutants-eqy:
+	@BUILD=$(BUILD) JOBS=$(JOBS) dv/mutants/eqy/run_eqy.sh $(MUTANT_EQY_ROWS)
 
 clean:
 	rm -rf $(BUILD)

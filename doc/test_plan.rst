@@ -1099,6 +1099,23 @@ runs at a time.
 top_traffic_pam4x8 also runs with +mutant=0 and must pass, so a schema that
 breaks the design fails the target. The shipped RTL has no selector.
 
+Equivalence proofs
+~~~~~~~~~~~~~~~~~~
+
+A waived row must be proved equivalent by eqy, and make mutants-eqy runs every
+dv/mutants/eqy/ID.eqy. dv/mutants/eqy/run_eqy.sh copies the RTL twice into the
+build folder, applies the row to the gate copy and runs eqy on the unit, gold
+against gate. Registers the row changes are left unmatched, so their partition
+is proved sequentially by the sby strategy (abc pdr) after the sat strategy.
+Such a proof starts in reset, because a stub bound into the unit is replaced by
+a module that assumes rst_n low in the first step. A row that is not proved,
+including an undecided partition, fails the target.
+
+We ran make mutants-eqy on M26 only, which proved equivalent in 154 s (1322
+partitions, sat strategy). M32 has a proof file whose first run found the
+nak_upper net different, as expected for the new flush value, and it was
+rerun with that net unmatched. M03 and M13 have no proof yet.
+
 Results
 ~~~~~~~
 
@@ -1157,8 +1174,9 @@ Results
      - none
      - M29
 
-The waived rows were judged equivalent by reasoning, and their reasons are in
-dv/mutants/waived.tsv. None of the rows that are not killed is equivalent.
+The reasons for the waived rows are in dv/mutants/waived.tsv. M26 is proved
+equivalent by eqy, and the other three were judged equivalent by reasoning
+only. None of the rows that are not killed is equivalent.
 Each is a fault its test cannot see:
 
 .. list-table::

@@ -44,7 +44,13 @@ PY
     status=1
     continue
   fi
-  cp "$here"/*.sv "$stage/" 2>/dev/null
+
+  # RESET AT THE START
+  # A stub bound into the unit is replaced by a formal module that assumes
+  # reset in the first step, because slang has no $initstate.
+  unit=$(basename "$file" .v)
+  cp "$here"/reset_first_stub.sv "$here"/reset_first.v "$stage/"
+  echo "bind $unit gfl_eqy_reset u_reset_first (.rst_n(rst_n));" >"$stage/reset_first_bind.sv"
 
   # PROOF
   # eqy reads the gold and gate scripts from the folder it is started in.

@@ -1,0 +1,5 @@
+(* blackbox *)
+module gfl_eqy_reset (
+    input wire rst_n
+);
+endmodule
