@@ -1106,15 +1106,36 @@ A waived row must be proved equivalent by eqy, and make mutants-eqy runs every
 dv/mutants/eqy/ID.eqy. dv/mutants/eqy/run_eqy.sh copies the RTL twice into the
 build folder, applies the row to the gate copy and runs eqy on the unit, gold
 against gate. Registers the row changes are left unmatched, so their partition
-is proved sequentially by the sby strategy (abc pdr) after the sat strategy.
+is proved sequentially, by the sat strategy's temporal induction or else by
+the sby strategy (abc pdr).
 Such a proof starts in reset, because a stub bound into the unit is replaced by
 a module that assumes rst_n low in the first step. A row that is not proved,
 including an undecided partition, fails the target.
 
-We ran make mutants-eqy on M26 only, which proved equivalent in 154 s (1322
-partitions, sat strategy). M32 has a proof file whose first run found the
-nak_upper net different, as expected for the new flush value, and it was
-rerun with that net unmatched. M03 and M13 have no proof yet.
+We ran each proof once through dv/mutants/eqy/run_eqy.sh, with the results
+below. M03 and M13 have no proof. A first attempt at M13, with every net of
+gfl_align unmatched apart from its ports, left 164 sequential partitions, and
+it was stopped before any was decided.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 14 20 36
+
+   * - Row
+     - Unit
+     - Partitions
+     - Run time
+     - Result
+   * - M26
+     - gfl_regs
+     - 1322
+     - 154 s (4 jobs)
+     - proved, sat strategy
+   * - M32
+     - gfl_spray_ctrl
+     - 9201
+     - 523 s (7 jobs)
+     - proved, sat strategy, nak_from_q and nak_upper unmatched
 
 Results
 ~~~~~~~
@@ -1174,9 +1195,9 @@ Results
      - none
      - M29
 
-The reasons for the waived rows are in dv/mutants/waived.tsv. M26 is proved
-equivalent by eqy, and the other three were judged equivalent by reasoning
-only. None of the rows that are not killed is equivalent.
+The reasons for the waived rows are in dv/mutants/waived.tsv. M26 and M32
+are proved equivalent by eqy, and M03 and M13 were judged equivalent by
+reasoning only. None of the rows that are not killed is equivalent.
 Each is a fault its test cannot see:
 
 .. list-table::

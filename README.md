@@ -207,7 +207,7 @@ have not checked which delays those arcs get at BC.
 - The five counterexamples of the replay pipeline model (Design review rows 31 to 35) are fixed by design and checked by the model and the bound checkers, but rows 31 to 34 have no directed top-level test.
 - The link model is searched to a depth of 20 rules, not exhaustively, and checks no liveness. The replay pipeline model leaves out the output queue, stale acks and the ack timer's count (doc/protocol_model.rst).
 - The protocol model's precaution of sending INIT instead of NULL in empty slots while in INIT is not built; the bounded model found no failure without it.
-- Mutants M13 (aligner), M03, M32 (sprayer) and M26 (registers) survive their tests. M26 is proved equivalent by eqy (make mutants-eqy, about 2.5 minutes). M13, M03 and M32 are waived as equivalent by reasoning only, so four rows stay waived against the specification's limit of two.
+- Mutants M13 (aligner), M03, M32 (sprayer) and M26 (registers) survive their tests. M26 and M32 are proved equivalent by eqy (make mutants-eqy, about 11 minutes for both). M13 and M03 are waived as equivalent by reasoning only.
 - Six mutants of the units tested at the top level survive their tests (M04, M21, M24, M27, M29, M34). None is equivalent. Three of them change what a flush leaves, and their tests do not re-initialize the link after bring-up. doc/test_plan.rst (Mutants) gives what each test misses. Mutants M06, M07, M20, M23 and M28 left the table because their lines were rewritten.
 - The decoder's formal proof is bounded (depth 28 at 5-beat codewords).
 - The replay buffer's proof leaves the NAK record scan open, so it covers no holdoff, ack timeout or record rule, and it checks a replay's data against the flit written for its number only while that number has been written once since the flush (Test plan, Formal proofs).
