@@ -8,6 +8,10 @@ here=$(realpath dv/mutants/eqy)
 work=$(realpath -m "${BUILD:-build}")/mutants-eqy
 mkdir -p "$work"
 status=0
+if [ $# -eq 0 ]; then
+  echo "EQY: no rows to prove"
+  exit 1
+fi
 
 for id in "$@"; do
   row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
