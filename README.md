@@ -130,7 +130,10 @@ runs gfl_top flat with one lane.
 | gfl_link_ctrl | 825 | 128 | 122 | 1693.7 | none | `make synth-gfl_link_ctrl` |
 | gfl_top, one lane | 534,439 | 54,888 | 159,051 | 1088.2 | 32 fakeram7_256x256, 3 fakeregfile_128x64 | first release's `make synth` |
 
-Every row but the last is from the current RTL. The eight-lane gfl_top meets
+Every row but the last was synthesized before slot alternation and the INIT
+fill of empty slots reached the sprayer, the RX merge and link control, and
+these units and gfl_top were not synthesized again after those changes. The
+eight-lane gfl_top meets
 the clock with 1150.8 ps to spare and no negative slack anywhere. Its worst
 path runs from the resequencer's expected number (u_reseq, rs_expected) through
 31 cells to a flop of the extractor's NAK request map (u_rx_extract, u_nak),
