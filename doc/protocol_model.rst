@@ -257,7 +257,10 @@ the run then fails as shown. Traces were taken with ``CANONICAL`` off.
      - The clear follows O by one cycle, as specified, or wins over a set of
        the same bit in the same cycle.
 
-None of these cases has a top-level test yet.
+Rows 31 to 34 of the design review have directed top-level tests
+(top_timeout_first_flit, top_recheck_waiting, top_ready_sees_beat,
+top_clear_delayed). top_ready_sees_beat also checks that N - O never passes
+the window, which is the overrun of row 35.
 
 
 Rules decided

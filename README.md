@@ -99,8 +99,8 @@ test, Verilator 5.052), except where the row says otherwise.
 | line and branch coverage of the RTL, block | 90% | lines 1073 of 1073 (100%), branches 545 of 552 (98.7%) | make coverage |
 | cover points and bins of the test plan | all hit | 287 of 290, 3 known misses | make coverage |
 | formal proofs | all pass | 7 of 7 pass, 6 unbounded (link_ctrl and spray_lane by pdr, reseq_window, reseq_data, spray_ingress and replay by k-induction) and rs_dec bounded at depth 28, 167 s in all | make formal |
-| mutants of the FEC units | all killed or waived | 9 killed, 1 waived (M13) | make mutants |
-| mutants of the units tested at the top level | all killed or waived | 12 killed, 3 waived (M03, M26, M32), 6 not killed (M04, M21, M24, M27, M29, M34), from one make mutants run outside .ci/run | make mutants |
+| mutants of the FEC units | all killed or waived | 9 killed, 1 waived (M13, by reasoning) | make mutants |
+| mutants of the units tested at the top level, one schema build | all killed or waived | 14 killed, 2 proved equivalent by eqy (M26, M32), 5 known survivors (M04, M21, M29, M31, M34) | make mutants |
 | protocol models | no error | link: 1.69 M and 3.91 M states to depth 20 in two runs, replay pipeline: 895,004 states, full, in about 180 s | make model (run once, not in CI) |
 
 The goodput spread over seeds 1 to 3 is in doc/test_plan.rst. Seed 1 is the
@@ -269,11 +269,11 @@ library lacks. We have not checked which delays those arcs get at BC.
 - Three cover points of the test plan are not hit (dv/coverage/known_misses.txt): an ack and a NAK for the same number in one cycle, a flit dropped for a CRC error (which needs a miscorrected codeword), and the ack timeout's read of O meeting a scanned candidate.
 - The RX lane queues are two flits deep because the sprayer never sends two flits of one kind (DATA of one bank or NAK) in consecutive slots of a lane, and the RX merge pairs INIT flits (doc/architecture.rst, Slot alternation). That depth comes from a cycle model with random lane skews and kinds and a local search, not from a proof, and DATA of one bank on seven or eight lanes has no directed top-level test.
 - STATUS flits carry no order, so a STATUS overtaken by an older copy on a slower lane can leave FAR_LANES stale until the next STATUS (Design review row 30, no test). This belongs with lane health in the third release.
-- The five counterexamples of the replay pipeline model (Design review rows 31 to 35) are fixed by design and checked by the model and the bound checkers, but rows 31 to 34 have no directed top-level test.
+- The five counterexamples of the replay pipeline model (Design review rows 31 to 35) are fixed by design and checked by the model and the bound checkers. Rows 31 to 34 each have a directed test (top_timeout_first_flit, top_recheck_waiting, top_ready_sees_beat, top_clear_delayed), but the ports cannot show that a waiting read was rechecked (row 32), which only the replay checker asserts.
 - A side sends NULL flits while DOWN. Four link soft resets of one side within one UP guard of its peer would bring its epoch back to the one the peer stored, and the peer would take those NULLs as current (doc/interface.rst, INIT and STATUS flits). Found by reasoning, no test.
 - The link model is searched to a depth of 20 rules, not exhaustively, and checks no liveness. The replay pipeline model leaves out the output queue, stale acks and the ack timer's count (doc/protocol_model.rst).
-- Mutants M13 (aligner), M03, M32 (sprayer) and M26 (registers) survive their tests. M26 and M32 are proved equivalent by eqy (make mutants-eqy, about 11 minutes for both, run once and not in CI). M13 and M03 are waived as equivalent by reasoning only.
-- Six mutants of the units tested at the top level survived their table tests (M04, M21, M24, M27, M29, M34), and none is equivalent. Three of them change what a flush leaves, and their tests do not re-initialize the link after bring-up. top_irq_after_reset (M27) and top_reinit_errors (M24, M34) were added for them; M04, M21 and M29 have no killing test (top_lane_shares_mix, written for M04, fails on its own prediction). doc/test_plan.rst (Mutants) gives what each test misses. They are listed with their reasons in dv/mutants/known_survivors.tsv, which make mutants reports apart from kills and waivers so that CI passes, and a test added for a row (dv/mutants/added_tests.tsv) runs beside the row's table test. Mutants M06, M07, M20, M23 and M28 left the table because their lines were rewritten.
+- Mutants M13 (aligner), M32 (sprayer) and M26 (registers) survive their tests and are waived. M26 and M32 are proved equivalent by eqy (make mutants-eqy, about 11 minutes for both, run once and not in CI), and the M32 proof was run on gfl_spray_ctrl before the INIT fill of empty slots changed that file. M13 is waived as equivalent by reasoning only. M03, waived by reasoning before, is now killed by top_traffic_pam4x8 and its waiver is gone.
+- Five mutants of the units tested at the top level survive (M04, M21, M29, M31, M34), and none is known to be equivalent. They are listed with their reasons in dv/mutants/known_survivors.tsv, which make mutants reports apart from kills and waivers so that CI passes. M24 and M27 survived their table tests and are killed by the tests added for them (top_reinit_errors, top_irq_after_reset, listed in dv/mutants/added_tests.tsv), but M34 survives top_reinit_errors too. M04 has no killing test, because top_lane_shares_mix, written for it, fails on its own prediction. M21 and M29 change timing by one cycle where the specification fixes no cycle that the ports show. doc/test_plan.rst (Mutants) gives what each test misses. Mutants M06, M07, M20, M23 and M28 left the table because their lines were rewritten.
 - The decoder's formal proof is bounded (depth 28 at 5-beat codewords).
 - The replay buffer's proof leaves the NAK record scan open, so it covers no holdoff, ack timeout or record rule, and it checks a replay's data against the flit written for its number only while that number has been written once since the flush (Test plan, Formal proofs).
 - gfl_top at eight lanes is synthesized from unit netlists (`make synth-full`), so nothing is optimized across unit boundaries, and it is timed before placement only.
