@@ -204,8 +204,13 @@ violations (4,566 in the earlier run), 1,848 of them M2 end-of-line keep-out
 the third to 387, where the earlier run still had 2,829 at 70% of its second
 pass, so the padding lets the router converge. We stopped the run halfway
 through the fourth pass (282 violations) when this round closed, so it has no
-routed figures. gfl_regs was not resumed for lack of memory and time. After
-global routing (estimated parasitics, worst of both corners) the two units had
+routed figures. Both units were then run again from a clean start with
+`make pnr-gfl_regs` and the same flow steps for gfl_align, and stopped in
+their second detailed routing pass to leave the machine to the CI run, with
+1,277 violations left in gfl_regs and 447 in gfl_align. Neither unit has a
+routed layout after three attempts at gfl_align and two at gfl_regs, and
+their best figures are 282 violations for gfl_align and 1,277 for gfl_regs.
+After global routing (estimated parasitics, worst of both corners) the two units had
 no overflow and the following slacks.
 
 | unit | placed instances | hold buffers | setup ps | hold ps |
