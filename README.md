@@ -95,12 +95,12 @@ test, Verilator 5.052), except where the row says otherwise.
 | goodput after a lane is added under traffic, against the new capacity | reported only | 99.7% before and after | make test (top_lane_add) |
 | decoder, last beat in to first beat out, clean codeword | none | 3 cycles | make test (rs_dec_order) |
 | decoder, the same for a codeword that needs correction | none | 74 cycles | make test (rs_dec_order) |
-| tests | all pass | 73 passed, 0 failed, 2 known issues | make test |
+| tests | all pass | 87 passed, 2 known issues (top_reinit_errors, top_lane_shares_mix), on a clean clone | make test |
 | line and branch coverage of the RTL, block | 90% | lines 1073 of 1073 (100%), branches 545 of 552 (98.7%) | make coverage |
 | cover points and bins of the test plan | all hit | 287 of 290, 3 known misses | make coverage |
 | formal proofs | all pass | 7 of 7 pass, 6 unbounded (link_ctrl and spray_lane by pdr, reseq_window, reseq_data, spray_ingress and replay by k-induction) and rs_dec bounded at depth 28, 167 s in all | make formal |
 | mutants of the FEC units | all killed or waived | 9 killed, 1 waived (M13, by reasoning) | make mutants |
-| mutants of the units tested at the top level, one schema build | all killed or waived | 14 killed, 2 proved equivalent by eqy (M26, M32), 5 known survivors (M04, M21, M29, M31, M34) | make mutants |
+| mutants of the units tested at the top level, one schema build | all killed or waived | 13 killed, 2 proved equivalent by eqy (M26, M32), 6 known survivors (M04, M21, M24, M29, M31, M34) | make mutants |
 | protocol models | no error | link: 1.69 M and 3.91 M states to depth 20 in two runs, replay pipeline: 895,004 states, full, in about 180 s | make model (run once, not in CI) |
 
 The goodput spread over seeds 1 to 3 is in doc/test_plan.rst. Seed 1 is the
@@ -269,6 +269,7 @@ library lacks. We have not checked which delays those arcs get at BC.
 ## Known issues
 
 - top_cover_init_reorder fails on a_formal_init_period in link control's SVA twin at cycle 107, right after the test lowers INIT_PERIOD from 64 to 8, because the assertion's bound does not allow for an INIT timer that is already past the new period. Its former failure, a lane queue overflow at INIT_PERIOD 8 with 48 beats of skew, is closed by slot alternation, and with the error limit raised the test reports nothing else and passes.
+- top_reinit_errors fails on the merged design (seed 1, cycle 37460): B's CNT_NAK_DROP reads 2 where the reference model expects 0. It passed on seeds 1 and 2 before the INIT fill of empty slots was merged, and whether the model or the design is wrong was not found. Because it fails on the product, it no longer counts as the killing test of M24, which is a known survivor again.
 - top_lane_shares_mix fails on its own prediction, not on the design: it expects each lane's LANE_TX_DATA share to follow the plain 2:1 rate weighting at 75% and 85% idle, and leaves out the rule that a lane whose slot is due with an empty queue is served first, so the NRZ lanes carry up to 14% more than predicted. At 0% and 60% idle the shares match. The prediction needs each lane's slot timing.
 - top_nak_queue_full passes on seeds 1 and 3 and fails on seed 2, where B's RX lane queue 4 overflows at cycle 7045 (a_no_overflow in the extractor's bound checker, see the RX lane queue item below). To fill the NAK queue the test runs NAK_PERIOD 4 and HOLDOFF_PERIOD 1, outside the specification's holdoff rule, so every NAK finds the holdoff expired and starts a replay round of its own, and the replays crowd the lanes. The reference model explains every replay on seeds 1 and 3.
 - Three cover points of the test plan are not hit (dv/coverage/known_misses.txt): an ack and a NAK for the same number in one cycle, a flit dropped for a CRC error (which needs a miscorrected codeword), and the ack timeout's read of O meeting a scanned candidate.
@@ -278,7 +279,7 @@ library lacks. We have not checked which delays those arcs get at BC.
 - A side sends NULL flits while DOWN. Four link soft resets of one side within one UP guard of its peer would bring its epoch back to the one the peer stored, and the peer would take those NULLs as current (doc/interface.rst, INIT and STATUS flits). Found by reasoning, no test.
 - The link model is searched to a depth of 20 rules, not exhaustively, and checks no liveness. The replay pipeline model leaves out the output queue, stale acks and the ack timer's count (doc/protocol_model.rst).
 - Mutants M13 (aligner), M32 (sprayer) and M26 (registers) survive their tests and are waived. M26 and M32 are proved equivalent by eqy (make mutants-eqy, about 11 minutes for both, run once and not in CI), and the M32 proof was run on gfl_spray_ctrl before the INIT fill of empty slots changed that file. M13 is waived as equivalent by reasoning only. M03, waived by reasoning before, is now killed by top_traffic_pam4x8 and its waiver is gone.
-- Five mutants of the units tested at the top level survive (M04, M21, M29, M31, M34), and none is known to be equivalent. They are listed with their reasons in dv/mutants/known_survivors.tsv, which make mutants reports apart from kills and waivers so that CI passes. M24 and M27 survived their table tests and are killed by the tests added for them (top_reinit_errors, top_irq_after_reset, listed in dv/mutants/added_tests.tsv), but M34 survives top_reinit_errors too. M04 has no killing test, because top_lane_shares_mix, written for it, fails on its own prediction. M21 and M29 change timing by one cycle where the specification fixes no cycle that the ports show. doc/test_plan.rst (Mutants) gives what each test misses. Mutants M06, M07, M20, M23 and M28 left the table because their lines were rewritten.
+- Six mutants of the units tested at the top level survive (M04, M21, M24, M29, M31, M34), and none is known to be equivalent. They are listed with their reasons in dv/mutants/known_survivors.tsv, which make mutants reports apart from kills and waivers so that CI passes. M27 survived its table test and is killed by top_irq_after_reset, the test added for it (dv/mutants/added_tests.tsv). M24 and M34 survive, and top_reinit_errors, written for them, fails on the product (below). M04 has no killing test, because top_lane_shares_mix, written for it, fails on its own prediction. M21 and M29 change timing by one cycle where the specification fixes no cycle that the ports show. doc/test_plan.rst (Mutants) gives what each test misses. Mutants M06, M07, M20, M23 and M28 left the table because their lines were rewritten.
 - The decoder's formal proof is bounded (depth 28 at 5-beat codewords).
 - The replay buffer's proof leaves the NAK record scan open, so it covers no holdoff, ack timeout or record rule, and it checks a replay's data against the flit written for its number only while that number has been written once since the flush (Test plan, Formal proofs).
 - gfl_top at eight lanes is synthesized from unit netlists (`make synth-full`), so nothing is optimized across unit boundaries, and it is timed before placement only.
