@@ -1346,9 +1346,9 @@ a test added for it in dv/mutants/added_tests.tsv fails.
      - M21
    * - gfl_reseq
      - 2
-     - 2
+     - 1
      - none
-     - none
+     - M24
    * - gfl_regs
      - 3
      - 2
@@ -1364,8 +1364,9 @@ The reasons for the waived rows are in dv/mutants/waived.tsv. M26 and M32
 are proved equivalent by eqy, and M13 was judged equivalent by reasoning
 only. M03, once waived by reasoning, is now killed by top_traffic_pam4x8,
 because slot alternation and the INIT fill changed the lines around it. M24 is
-killed by top_reinit_errors and M27 by top_irq_after_reset, the tests added
-for them. The known survivors are listed with their reasons in
+killed by top_reinit_errors in that run, but top_reinit_errors fails on the
+product, so M24 stays a known survivor. M27 is killed by top_irq_after_reset,
+the test added for it. The known survivors are listed with their reasons in
 dv/mutants/known_survivors.tsv, so make mutants reports them and passes, and
 none of them is known to be equivalent:
 

@@ -268,10 +268,8 @@ library lacks. We have not checked which delays those arcs get at BC.
 
 ## Known issues
 
-- top_cover_init_reorder fails on a_formal_init_period in link control's SVA twin at cycle 107, right after the test lowers INIT_PERIOD from 64 to 8, because the assertion's bound does not allow for an INIT timer that is already past the new period. Its former failure, a lane queue overflow at INIT_PERIOD 8 with 48 beats of skew, is closed by slot alternation, and with the error limit raised the test reports nothing else and passes.
 - top_reinit_errors fails on the merged design (seed 1, cycle 37460): B's CNT_NAK_DROP reads 2 where the reference model expects 0. It passed on seeds 1 and 2 before the INIT fill of empty slots was merged, and whether the model or the design is wrong was not found. Because it fails on the product, it no longer counts as the killing test of M24, which is a known survivor again.
 - top_lane_shares_mix fails on its own prediction, not on the design: it expects each lane's LANE_TX_DATA share to follow the plain 2:1 rate weighting at 75% and 85% idle, and leaves out the rule that a lane whose slot is due with an empty queue is served first, so the NRZ lanes carry up to 14% more than predicted. At 0% and 60% idle the shares match. The prediction needs each lane's slot timing.
-- top_nak_queue_full passes on seeds 1 and 3 and fails on seed 2, where B's RX lane queue 4 overflows at cycle 7045 (a_no_overflow in the extractor's bound checker, see the RX lane queue item below). To fill the NAK queue the test runs NAK_PERIOD 4 and HOLDOFF_PERIOD 1, outside the specification's holdoff rule, so every NAK finds the holdoff expired and starts a replay round of its own, and the replays crowd the lanes. The reference model explains every replay on seeds 1 and 3.
 - Three cover points of the test plan are not hit (dv/coverage/known_misses.txt): an ack and a NAK for the same number in one cycle, a flit dropped for a CRC error (which needs a miscorrected codeword), and the ack timeout's read of O meeting a scanned candidate.
 - The RX lane queues are two flits deep because the sprayer never sends two flits of one kind (DATA of one bank or NAK) in consecutive slots of a lane, and the RX merge pairs INIT flits (doc/architecture.rst, Slot alternation). That depth comes from a cycle model with random lane skews and kinds and a local search, not from a proof, and DATA of one bank on seven or eight lanes has no directed top-level test.
 - STATUS flits carry no order, so a STATUS overtaken by an older copy on a slower lane can leave FAR_LANES stale until the next STATUS (Design review row 30, no test). This belongs with lane health in the third release.
