@@ -96,8 +96,8 @@ test, Verilator 5.052), except where the row says otherwise.
 | decoder, last beat in to first beat out, clean codeword | none | 3 cycles | make test (rs_dec_order) |
 | decoder, the same for a codeword that needs correction | none | 74 cycles | make test (rs_dec_order) |
 | tests | all pass | 87 passed, 2 known issues (top_reinit_errors, top_lane_shares_mix), on a clean clone | make test |
-| line and branch coverage of the RTL, block | 90% | lines 1073 of 1073 (100%), branches 545 of 552 (98.7%) | make coverage |
-| cover points and bins of the test plan | all hit | 287 of 290, 3 known misses | make coverage |
+| line and branch coverage of the RTL, block | 90% | lines 1082 of 1082 (100%), branches 554 of 560 (98.9%) | make coverage |
+| cover points and bins of the test plan | all hit | 290 of 290 | make coverage |
 | formal proofs | all pass | 7 of 7 pass, 6 unbounded (link_ctrl and spray_lane by pdr, reseq_window, reseq_data, spray_ingress and replay by k-induction) and rs_dec bounded at depth 28, 167 s in all | make formal |
 | mutants of the FEC units | all killed or waived | 9 killed, 1 waived (M13, by reasoning) | make mutants |
 | mutants of the units tested at the top level, one schema build | all killed or waived | 13 killed, 2 proved equivalent by eqy (M26, M32), 6 known survivors (M04, M21, M24, M29, M31, M34) | make mutants |
@@ -270,7 +270,6 @@ library lacks. We have not checked which delays those arcs get at BC.
 
 - top_reinit_errors fails on the merged design (seed 1, cycle 37460): B's CNT_NAK_DROP reads 2 where the reference model expects 0. It passed on seeds 1 and 2 before the INIT fill of empty slots was merged, and whether the model or the design is wrong was not found. Because it fails on the product, it no longer counts as the killing test of M24, which is a known survivor again.
 - top_lane_shares_mix fails on its own prediction, not on the design: it expects each lane's LANE_TX_DATA share to follow the plain 2:1 rate weighting at 75% and 85% idle, and leaves out the rule that a lane whose slot is due with an empty queue is served first, so the NRZ lanes carry up to 14% more than predicted. At 0% and 60% idle the shares match. The prediction needs each lane's slot timing.
-- Three cover points of the test plan are not hit (dv/coverage/known_misses.txt): an ack and a NAK for the same number in one cycle, a flit dropped for a CRC error (which needs a miscorrected codeword), and the ack timeout's read of O meeting a scanned candidate.
 - The RX lane queues are two flits deep because the sprayer never sends two flits of one kind (DATA of one bank or NAK) in consecutive slots of a lane, and the RX merge pairs INIT flits (doc/architecture.rst, Slot alternation). That depth comes from a cycle model with random lane skews and kinds and a local search, not from a proof, and DATA of one bank on seven or eight lanes has no directed top-level test.
 - STATUS flits carry no order, so a STATUS overtaken by an older copy on a slower lane can leave FAR_LANES stale until the next STATUS (Design review row 30, no test). This belongs with lane health in the third release.
 - The five counterexamples of the replay pipeline model (Design review rows 31 to 35) are fixed by design and checked by the model and the bound checkers. Rows 31 to 34 each have a directed test (top_timeout_first_flit, top_recheck_waiting, top_ready_sees_beat, top_clear_delayed), but the ports cannot show that a waiting read was rechecked (row 32), which only the replay checker asserts.
