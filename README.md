@@ -96,6 +96,7 @@ test, Verilator 5.052), except where the row says otherwise.
 | decoder, last beat in to first beat out, clean codeword | none | 3 cycles | make test (rs_dec_order) |
 | decoder, the same for a codeword that needs correction | none | 74 cycles | make test (rs_dec_order) |
 | tests | all pass | 87 passed, 2 known issues (top_reinit_errors, top_lane_shares_mix), on a clean clone | make test |
+| .ci/run on a clean clone, 8 cores, nothing else running | half an hour | about 42 minutes, measured in two parts (15 minutes to the end of make mutants, 27 for the top-level build and make test), not met | .ci/run |
 | line and branch coverage of the RTL, block | 90% | lines 1082 of 1082 (100%), branches 554 of 560 (98.9%) | make coverage |
 | cover points and bins of the test plan | all hit | 290 of 290 | make coverage |
 | formal proofs | all pass | 7 of 7 pass, 6 unbounded (link_ctrl and spray_lane by pdr, reseq_window, reseq_data, spray_ingress and replay by k-induction) and rs_dec bounded at depth 28, 167 s in all | make formal |
