@@ -120,52 +120,51 @@ runs gfl_top flat with one lane.
 | design | cells | flops | area um2 | worst slack ps | macros | target |
 | --- | --- | --- | --- | --- | --- | --- |
 | gfl_top, eight lanes | 1,616,394 | 149,062 | 314,473 | 1150.8 | 32 fakeram7_256x256, 24 fakeregfile_128x64 | `make synth-full-link` |
-| gfl_rx_extract | 211,062 | 35,563 | 30,657 | 920.4 | none | `make synth-gfl_rx_extract` |
-| gfl_spray | 244,997 | 35,384 | 33,683 | 1015.3 | none | `make synth-gfl_spray` |
+| gfl_rx_extract | 211,958 | 35,563 | 30,729 | 946.0 | none | `make synth-gfl_rx_extract SYN_STA_FILTERED=0` |
+| gfl_spray | 247,820 | 35,432 | 33,876 | 787.6 | none | `make synth-gfl_spray SYN_STA_FILTERED=0` |
 | gfl_replay | 92,954 | 8,919 | 55,307 | 1007.1 | 16 fakeram7_256x256 | `make synth-gfl_replay` |
 | gfl_rs_dec | 81,272 | 3,997 | 11,863 | 1603.2 | 3 fakeregfile_128x64 | `make synth-gfl_rs_dec` |
 | gfl_reseq | 76,645 | 6,867 | 53,607 | 1189.3 | 16 fakeram7_256x256 | `make synth-gfl_reseq` |
 | gfl_fec_enc | 31,130 | 2,897 | 4,390 | 1700.4 | none | `make synth-gfl_fec_enc` |
 | gfl_regs | 11,882 | 2,087 | 1,787 | 1478.1 | none | `make synth-gfl_regs` |
 | gfl_align | 9,869 | 620 | 1,161 | 1232.8 | none | `make synth-gfl_align` |
-| gfl_link_ctrl | 825 | 128 | 122 | 1693.7 | none | `make synth-gfl_link_ctrl` |
-| gfl_top, one lane | 534,439 | 54,888 | 159,051 | 1088.2 | 32 fakeram7_256x256, 3 fakeregfile_128x64 | first release's `make synth` |
+| gfl_link_ctrl | 862 | 128 | 126 | 1729.3 | none | `make synth-gfl_link_ctrl` |
 
-Every row but the last was synthesized before slot alternation and the INIT
-fill of empty slots reached the sprayer, the RX merge and link control, and
-these units and gfl_top were not synthesized again after those changes. The
-eight-lane gfl_top meets
-the clock with 1150.8 ps to spare and no negative slack anywhere. Its worst
-path runs from the resequencer's expected number (u_reseq, rs_expected) through
-31 cells to a flop of the extractor's NAK request map (u_rx_extract, u_nak),
-so it is also the worst register to register path. About half
-of its 1.6 ns is the buffer tree that carries rs_expected across both units.
-The linked netlist took about 5 minutes and 3.9 GB to load and 5 to 10
-minutes and up to 5.9 GB to time, under an 8 GB cap. The unit runs took
-between 4 and 56 minutes each on a shared machine.
+The rows of gfl_spray, gfl_rx_extract, gfl_replay and gfl_link_ctrl were
+measured on the present RTL, with slot alternation and the INIT fill of empty
+slots in the sprayer, the RX merge and link control.
+They are the units whose RTL changed after the previous synthesis. gfl_replay
+changed only in how one constant is written and gave the same netlist and
+figures as before. The rows of gfl_rs_dec, gfl_reseq, gfl_fec_enc, gfl_regs and
+gfl_align were not rerun, because their RTL has not changed since they were
+measured. Since then the SDC has gained a minimum input delay of 50 ps, which
+constrains hold only and leaves these setup figures as they were.
 
-The eight-lane row was built from the parts of `make synth-full` run one by
-one (`make synth-<unit>`, `make synth-gfl_fec_enc-lane1` to `lane7`, `make
-synth-gfl_top-shell`) and then `make synth-full-link`. The whole of `make
-synth-full` was not run as one command. The last `make synth-full-link` was
-stopped in timing by the machine's out-of-memory killer, at 5.1 GB while other
-jobs were running, so its timing step was repeated alone with the same
-command and gave the same figures as the run before it.
+Every unit meets the clock. The sprayer lost about 230 ps of slack to the new
+rules and is now the tightest unit at 787.6 ps. Its worst path runs through
+29 cells from lc_flush to the round-robin mask of the dispatcher's lane choice
+(u_dispatch, from_q).
 
-make synth-full leaves out the register to register and port to port searches
-of syn/sta.tcl, because a search from a list of start pins did not finish on
-gfl_spray or gfl_rx_extract (35,000 flops each) in about 20 minutes. The rows of
-those two units come from a timing rerun of their netlists without those
-searches. The other unit rows are complete `make synth-<unit>` runs.
+The eight-lane row was linked before those four units changed and has not
+been linked again from their new netlists. It meets the clock with 1150.8 ps
+to spare, and its worst path runs from the resequencer's expected number
+(u_reseq, rs_expected) through 31 cells to a flop of the extractor's NAK
+request map (u_rx_extract, u_nak).
 
-The one-lane gfl_top row is still the first release's, with the old extractor
-and replay buffer. `make synth-top` was started on the current RTL beside the
-eight-lane run, and we stopped it after about 95 minutes, still in technology
-mapping, to free memory for the eight-lane timing.
+These four unit runs were made one at a time and took between half a minute
+and 21 minutes each, with at most 1.6 GB resident. The two 35,000-flop units were timed without the
+register to register and port to port searches of syn/sta.tcl
+(SYN_STA_FILTERED=0), because a search from a list of start pins did not
+finish on either of them in about 20 minutes. The other unit rows are complete
+`make synth-<unit>` runs.
 
-Every unit meets the clock. `make gls` runs the gfl_regs netlist in Icarus from
-unknown values with the ASAP7 cell models and checks that every control output
-is known after reset.
+The one-lane target (`make synth-top`) was not rerun on this RTL, so the table
+has no one-lane row. Its last complete run was on the first release's RTL, and
+a run on later RTL was stopped after about 95 minutes, still in technology
+mapping.
+
+`make gls` runs the gfl_regs netlist in Icarus from unknown values with the
+ASAP7 cell models and checks that every control output is known after reset.
 
 ## Layout
 
