@@ -119,7 +119,7 @@ runs gfl_top flat with one lane.
 
 | design | cells | flops | area um2 | worst slack ps | macros | target |
 | --- | --- | --- | --- | --- | --- | --- |
-| gfl_top, eight lanes | 1,616,394 | 149,062 | 314,473 | 1150.8 | 32 fakeram7_256x256, 24 fakeregfile_128x64 | `make synth-full-link` |
+| gfl_top, eight lanes | 1,620,150 | 149,110 | 314,742 | 997.1 | 32 fakeram7_256x256, 24 fakeregfile_128x64 | `make synth-full-link` |
 | gfl_rx_extract | 211,958 | 35,563 | 30,729 | 946.0 | none | `make synth-gfl_rx_extract SYN_STA_FILTERED=0` |
 | gfl_spray | 247,820 | 35,432 | 33,876 | 787.6 | none | `make synth-gfl_spray SYN_STA_FILTERED=0` |
 | gfl_replay | 92,954 | 8,919 | 55,307 | 1007.1 | 16 fakeram7_256x256 | `make synth-gfl_replay` |
@@ -130,10 +130,10 @@ runs gfl_top flat with one lane.
 | gfl_align | 9,869 | 620 | 1,161 | 1232.8 | none | `make synth-gfl_align` |
 | gfl_link_ctrl | 862 | 128 | 126 | 1729.3 | none | `make synth-gfl_link_ctrl` |
 
-The rows of gfl_spray, gfl_rx_extract, gfl_replay and gfl_link_ctrl were
-measured on the present RTL, with slot alternation and the INIT fill of empty
-slots in the sprayer, the RX merge and link control.
-They are the units whose RTL changed after the previous synthesis. gfl_replay
+The rows of gfl_spray, gfl_rx_extract, gfl_replay, gfl_link_ctrl and the
+eight-lane gfl_top were measured on the present RTL, with slot alternation and
+the INIT fill of empty slots in the sprayer, the RX merge and link control. The
+four units are those whose RTL changed after the previous synthesis. gfl_replay
 changed only in how one constant is written and gave the same netlist and
 figures as before. The rows of gfl_rs_dec, gfl_reseq, gfl_fec_enc, gfl_regs and
 gfl_align were not rerun, because their RTL has not changed since they were
@@ -141,22 +141,33 @@ measured. Since then the SDC has gained a minimum input delay of 50 ps, which
 constrains hold only and leaves these setup figures as they were.
 
 Every unit meets the clock. The sprayer lost about 230 ps of slack to the new
-rules and is now the tightest unit at 787.6 ps. Its worst path runs through
-29 cells from lc_flush to the round-robin mask of the dispatcher's lane choice
+rules and is now the tightest unit at 787.6 ps. Its worst path runs through 29
+cells from lc_flush to the round-robin mask of the dispatcher's lane choice
 (u_dispatch, from_q).
 
-The eight-lane row was linked before those four units changed and has not
-been linked again from their new netlists. It meets the clock with 1150.8 ps
-to spare, and its worst path runs from the resequencer's expected number
-(u_reseq, rs_expected) through 31 cells to a flop of the extractor's NAK
-request map (u_rx_extract, u_nak).
+The eight-lane gfl_top meets the clock with 997.1 ps to spare and no negative
+slack anywhere. Its worst path now runs from the replay buffer's output queue
+head (u_replay, out_head_q) through the bank bits of the offered replay flit
+(rb_rp_flit) to the bank-aware replay ready of the sprayer's dispatcher
+(u_spray, u_dispatch, sp_rb_rp_ready). It crosses 36 cells, 9 of them in the
+replay buffer, because rb_rp_flit leaves u_replay from a mux rather than from a
+register. The earlier worst path, from the resequencer's expected number to the
+extractor's NAK request map, is no longer among the five worst.
 
-These four unit runs were made one at a time and took between half a minute
-and 21 minutes each, with at most 1.6 GB resident. The two 35,000-flop units were timed without the
-register to register and port to port searches of syn/sta.tcl
-(SYN_STA_FILTERED=0), because a search from a list of start pins did not
-finish on either of them in about 20 minutes. The other unit rows are complete
-`make synth-<unit>` runs.
+The eight-lane row was linked by `make synth-full-link` from the new netlists
+of the four units and from the earlier netlists of the other units, of encoder
+lanes 1 to 7 (`make synth-gfl_fec_enc-lane1` to `lane7`) and of the black-box
+top (`make synth-gfl_top-shell`), none of whose RTL has changed. The whole of
+`make synth-full` was not run as one command. The linked netlist took under
+2 minutes and 3.9 GB to load and about 3.5 minutes and 5.9 GB to time, under
+an 8 GB cap.
+
+The runs of the four changed units were made one at a time and took between
+half a minute and 21 minutes each, with at most 1.6 GB resident. The two
+35,000-flop units were timed without the register to register and port to port
+searches of syn/sta.tcl (SYN_STA_FILTERED=0), because a search from a list of
+start pins did not finish on either of them in about 20 minutes. The other unit
+rows are complete `make synth-<unit>` runs.
 
 The one-lane target (`make synth-top`) was not rerun on this RTL, so the table
 has no one-lane row. Its last complete run was on the first release's RTL, and
