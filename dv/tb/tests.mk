@@ -75,7 +75,9 @@ TOP_TESTS := \
 	top_rx_queue_stress \
 	top_irq_after_reset \
 	top_reinit_errors \
-	top_lane_shares_mix
+	top_lane_shares_mix \
+	top_reinit_traffic \
+	top_nak_queue_reinit
 
 TESTS += $(TOP_TESTS)
 
