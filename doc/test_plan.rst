@@ -103,7 +103,8 @@ lane model knows every error it injected and puts at most 15 into a codeword
 it means to be correctable. LANE_TX_DATA of lane l is the number of DATA flits,
 first transmissions and replays, that the lane stream carried, and tests clear
 and read it with no traffic in flight. CNT_NAK_DROP must be 0 in every test
-but top_nak_queue_full, which fills the NAK queue on purpose. The other counters are checked against bounds:
+but top_nak_queue_full and top_nak_queue_reinit, which fill the NAK queue on
+purpose. The other counters are checked against bounds:
 
 * CNT_ACK_TIMEOUT from the replays that only the ack timeout explains up to
   the lost NAKs and replays plus one, and 0 in runs without lost codewords,
@@ -1217,6 +1218,23 @@ pinned down, and each is in the suite.
      - each lane's LANE_TX_DATA over 8000 cycles within 3% plus 16 flits of
        its weighted share (2 for PAM4, 1 for NRZ) of the total, at both
        ends, cleared and read with traffic in flight
+   * - top_reinit_traffic
+     - sustained traffic both ways with 30% idle cycles at the source and
+       skew up to 48 beats, a link soft reset of A and then of B in the
+       middle of it, an idle link, then an idle link soft reset of B and a
+       fresh session of 5000 flits each way without errors
+     - delivery exactly once, in order and intact across the resets, every
+       counter of the fresh session against the model, no NAK or replay,
+       and the INIT schedule of an UP side on every lane (see below)
+   * - top_nak_queue_reinit
+     - NAK_PERIOD 4 and HOLDOFF_PERIOD 1 as in top_nak_queue_full, a first
+       session in which A loses numbers 100 to 191, an idle link soft reset
+       of A, then a second session with B's client stalled from its start
+       while A loses eight numbers from 400 and eight from 700
+     - every loss of the second session replayed and no other number
+       replayed, the replays explained by the model, CNT_NAK_DROP at least
+       1 and at most the NAKs A took, CNT_REPLAY_FLITS, B's CNT_NAK_TX and
+       CNT_DUP as the model predicts, the INIT schedule of an UP side
 
 top_lane_shares_mix fails at the two lowest loads. Its prediction is the
 plain weighted share and leaves out the rule that a lane whose slot is due with
@@ -1225,14 +1243,30 @@ more than their weighted share at 75% and 85% idle, beyond the tolerance, while
 the windows at 0% and 60% idle are within it. A prediction that follows the
 slot timing of each lane is needed before the test can pass.
 
-Two faults have no test here, because the ports do not show them to the
-cycle. A first NAK period one cycle longer after a flush moves a repeated NAK
-by one cycle, and the specification allows a repeated NAK anywhere from one to
-two periods after the first, with the slot and codeword placement of the NAK
-adding several cycles of its own. An init guard one cycle longer changes the
-outcome only for an INIT taken in exactly the last guarded cycle, and the
-specification does not fix the cycle in which a received INIT is taken
-relative to pma_rx_data.
+The INIT schedule check of top_reinit_traffic and top_nak_queue_reinit
+follows the rule that an UP side sends INIT only to answer a side in INIT,
+at most once per INIT_PERIOD. Every INIT flit with sender-is-UP set is logged
+by TX lane as it leaves the lane. No window of four INIT periods may hold more
+than five of them on one lane, which allows for the lane queue and the
+codeword position moving a flit by up to one codeword. From 2000 cycles after
+both ends are reported UP until the next reset none may be sent at all,
+because no side is left in INIT to answer.
+
+Two faults still have no test, because the specification does not fix the
+cycles they move.
+
+* A first NAK period one cycle longer after a flush (M21) shifts every later
+  period boundary by one cycle. The specification says that the periods
+  rotate every NAK_PERIOD cycles, but not in which cycle the first period
+  starts after a flush, nor the delay from a period boundary to the NAK flit
+  on pma_tx_data, which also depends on the lane queue and the slot timing. A
+  repeated NAK is only bound to one to two periods after the first.
+* An init guard one cycle longer (M29) ignores INIT flits for one more cycle.
+  The specification fixes the cycle in which a side enters INIT and the
+  length of the guard, but not the delay from pma_rx_data to the cycle in
+  which the handshake takes a received INIT, nor the delay from that cycle to
+  LINK_STATUS. The extra cycle only adds to these unknown delays, so no port
+  shows it.
 
 Mutants
 -------
