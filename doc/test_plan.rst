@@ -1397,10 +1397,42 @@ a test added for it in dv/mutants/added_tests.tsv fails.
 The reasons for the waived rows are in dv/mutants/waived.tsv. M26 and M32
 are proved equivalent by eqy, and M13 was judged equivalent by reasoning
 only. M03, once waived by reasoning, is now killed by top_traffic_pam4x8,
-because slot alternation and the INIT fill changed the lines around it. M24 is
-killed by top_reinit_errors in that run, but top_reinit_errors fails on the
-product, so M24 stays a known survivor. M27 is killed by top_irq_after_reset,
-the test added for it. The known survivors are listed with their reasons in
+because slot alternation and the INIT fill changed the lines around it. M27 is
+killed by top_irq_after_reset, the test added for it.
+
+Three more rows now have added tests, which were written after the run above,
+so its figures still count them as known survivors. We ran each added test
+once on a mutant schema build of the same tree (seed 1), and both tests also
+with +mutant=0, where they pass.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 24 66
+
+   * - Row
+     - Added test
+     - How the test fails on the fault
+   * - M24
+     - top_reinit_traffic
+     - After the first link soft reset every number counts as entered, and
+       the resequencer checker's a_load_held fails at B.
+   * - M31
+     - top_reinit_traffic
+     - INIT flits from an UP side fill every other slot. The INIT schedule
+       check finds 17 on one lane within four INIT periods, and others while
+       both ends are settled UP.
+   * - M34
+     - top_nak_queue_reinit
+     - A record of the first session is read when the first NAK of the
+       second session arrives, and A replays numbers 117 to 191 that were
+       never lost in the second session.
+
+top_reinit_errors also re-initializes with NAK traffic, but the numbers of its
+stale record are probably outside [O, N) when the first NAK of its fresh
+session arrives, so the load mask hides the record. top_nak_queue_reinit
+arranges the opposite.
+
+The known survivors are listed with their reasons in
 dv/mutants/known_survivors.tsv, so make mutants reports them and passes, and
 none of them is known to be equivalent:
 
@@ -1420,23 +1452,12 @@ none of them is known to be equivalent:
    * - M21
      - top_random_errors
      - The NAK period timer is left at full scale by a flush, so the first
-       period after a re-initialization is one cycle longer. The
-       specification gives a repeated NAK a window of one to two NAK
-       periods, so no port shows the extra cycle.
+       period after a re-initialization is one cycle longer. No port shows
+       the extra cycle (Tests for surviving mutants).
    * - M29
      - top_rst_n_traffic
      - The RX guard, in which INIT flits are ignored, lasts one cycle longer.
-       The specification fixes no cycle at which a received INIT is taken.
-   * - M31
-     - top_traffic_pam4x8
-     - An INIT is queued in every cycle outside a flush rather than on the
-       INIT schedule. The test checks no INIT rate, and which rule keeps the
-       extra INIT flits harmless was not analysed.
-   * - M34
-     - top_random_errors, top_reinit_errors
-     - A flush leaves the NAK record queue's head at 3 with its tail at 0.
-       top_random_errors does not re-initialize, and why top_reinit_errors,
-       which does, misses it was not found.
+       No port shows the extra cycle (Tests for surviving mutants).
 
 Cost
 ~~~~

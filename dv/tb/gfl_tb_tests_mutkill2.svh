@@ -82,7 +82,7 @@ class gfl_mutkill2_tests extends gfl_mutkill_tests;
           foreach (settled_from[s]) begin
             if (times[i] >= settled_from[s] && times[i] < settled_to[s]) begin
               if (settled < 5) begin
-                env.error($sformatf("%s lane %0d: INIT from an UP side at %0d with both ends UP since before %0d",
+                env.error($sformatf("%s lane %0d: INIT from an UP side at %0d, both ends settled UP from %0d",
                                     env.model[d].name, l, times[i], settled_from[s]));
               end
               settled++;
