@@ -26,6 +26,7 @@ class gfl_tb_env;
   gfl_lane_model lanes[2][8];
   gfl_tb_scoreboard board[2];
   gfl_tb_dir_model model[2];
+  gfl_tb_share_model share[2][2];  // direction, then deficit rule or plain rotation
   gfl_tb_hook hook;
 
   // LINK CONFIGURATION (both ends programmed alike)
@@ -195,6 +196,7 @@ class gfl_tb_env;
       sink[id].sample(cycle);
       for (int l = 0; l < 8; l++) lanes[id][l].capture(cycle, vif[id].pma_tx_strobe[l]);
     end
+    for (int d = 0; d < 2; d++) foreach (share[d][v]) if (share[d][v] != null) share[d][v].step(cycle);
     gfl_tb_cover::sample_cycle(this);
   endfunction
 
@@ -226,6 +228,26 @@ class gfl_tb_env;
   function void flit_accepted(int dir, bit [959:0] payload, longint accept_cycle);
     board[dir].accept(payload, accept_cycle);
     model[dir].highest_accepted = longint'(payload[31:0]);
+    foreach (share[dir][v]) if (share[dir][v] != null) share[dir][v].accept(longint'(payload[31:0]), accept_cycle);
+  endfunction
+
+  function void slot_request(int dir, int lane, longint request_cycle);
+    foreach (share[dir][v]) if (share[dir][v] != null) share[dir][v].slot_request(lane, request_cycle);
+  endfunction
+
+  // Share predictions for the lane rates in use, by the deficit rule and by
+  // plain rotation
+  function void start_share_models();
+    int weights[8];
+    int equal[8];
+    for (int l = 0; l < 8; l++) begin
+      weights[l] = rate[l] == GFL_TB_NRZ ? 1 : 2;
+      equal[l] = 1;
+    end
+    for (int d = 0; d < 2; d++) begin
+      share[d][0] = new(weights);
+      share[d][1] = new(equal);
+    end
   endfunction
 
   function void flit_delivered(int dir, bit [959:0] payload, longint delivery_cycle, longint offer_start);

@@ -273,8 +273,18 @@ class gfl_lane_model;
       end
       if (tracking) decoder.push_beat(beat, cycle);
     end
+    if (running && tracking) request_ahead(cycle);
     line.push_back(entry);
     if (entry.beat_idx == 33) codeword_done(cycle);
+  endfunction
+
+  // The framer requests a slot when 5 beats remain before its first beat, so
+  // a slot whose first beat lies 6 beats past the beat just taken is
+  // requested in the next cycle.
+  function void request_ahead(longint cycle);
+    int ahead = (pos + 6) % period;
+    int beat = (ahead - 1) % 34;
+    if (ahead != 0 && beat inside {0, 6, 12, 19, 25}) env.slot_request(dir, lane, cycle + 1);
   endfunction
 
   function void codeword_done(longint cycle);

@@ -9,6 +9,7 @@ package gfl_tb_pkg;
   `include "gfl_tb_apb.svh"
   `include "gfl_tb_scoreboard.svh"
   `include "gfl_tb_model.svh"
+  `include "gfl_tb_share.svh"
   `include "gfl_tb_cover.svh"
   `include "gfl_tb_env.svh"
   `include "gfl_tb_hooks.svh"

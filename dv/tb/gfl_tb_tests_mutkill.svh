@@ -166,38 +166,59 @@ class gfl_mutkill_tests extends gfl_review3_tests;
     end
   endtask
 
-  // LANE_TX_DATA of every lane over one window, both ends
-  task read_lane_tx_data(output longint counts[2][8]);
+  // LANE_TX_DATA of every lane over one window, both ends, with the model's
+  // placements at the same moments
+  task read_lane_tx_data(output longint counts[2][8], output longint predicted[2][2][8]);
     bit [31:0] value;
     for (int id = 0; id < 2; id++) begin
       for (int l = 0; l < 8; l++) begin
         env.read(id, env.lane_tx_data_addr(l), value);
         counts[id][l] = longint'(value);
+        for (int v = 0; v < 2; v++) predicted[id][v][l] = env.share[id][v].placed[l];
       end
     end
   endtask
 
-  task clear_lane_tx_data();
-    fork
-      for (int l = 0; l < 8; l++) env.write(0, env.lane_tx_data_addr(l), 0);
-      for (int l = 0; l < 8; l++) env.write(1, env.lane_tx_data_addr(l), 0);
-    join
+  task clear_one_end(int id, output longint placed[2][8]);
+    for (int l = 0; l < 8; l++) begin
+      env.write(id, env.lane_tx_data_addr(l), 0);
+      for (int v = 0; v < 2; v++) placed[v][l] = env.share[id][v].placed[l];
+    end
   endtask
 
-  // New DATA by weighted deficit round robin, PAM4 weight 2 and NRZ weight 1.
-  // Each lane's LANE_TX_DATA must be within 3% of its weighted share plus 16
-  // flits, which covers the STATUS slots and the counters being cleared and
-  // read a few cycles apart. No codeword is spoiled, so there is no replay.
-  // The lanes carry about 0.81 flits per cycle, and the source offers 2, 0.8,
-  // 0.5 and 0.3, so the lower loads leave the lanes room and the dispatch
-  // rule rather than back-pressure sets the shares.
+  task clear_lane_tx_data(output longint placed[2][2][8]);
+    longint at_a[2][8];
+    longint at_b[2][8];
+    fork
+      clear_one_end(0, at_a);
+      clear_one_end(1, at_b);
+    join
+    placed[0] = at_a;
+    placed[1] = at_b;
+  endtask
+
+  // New DATA by weighted deficit round robin, PAM4 weight 2 and NRZ weight 1,
+  // with a lane whose slot is due with an empty queue served first. The
+  // model places every flit the client gave by these rules, from the slot
+  // requests that the lane streams show, and each lane's LANE_TX_DATA must be
+  // within 4% of the model's count plus 12 flits. The slack covers the STATUS
+  // flits the model leaves out and the cycle or two by which the counters are
+  // cleared and read apart from the model's snapshots. No codeword is
+  // spoiled, so there is no replay. The lanes carry about 0.81 flits per
+  // cycle, and the source offers 2, 0.8, 0.5 and 0.3, so the lower loads
+  // leave the lanes room and the dispatch rule rather than back-pressure
+  // sets the shares. The same model with equal weights stands for plain
+  // rotation, and at least one window must put a lane of it outside the
+  // tolerance, or the test could not tell the two apart.
   task test_lane_shares_mix();
     int gaps[4] = '{0, 60, 75, 85};
     int nrz = 32'haa;
+    real widest = 0.0;
     env.watchdog_limit = 400000;
     random_skew(48);
     full_load();
     for (int l = 0; l < 8; l++) env.rate[l] = nrz[l] ? GFL_TB_NRZ : GFL_TB_PAM4;
+    env.start_share_models();
     env.bring_up();
     fork
       env.write(0, GFL_REG_STATUS_PERIOD, 8192);
@@ -207,30 +228,42 @@ class gfl_mutkill_tests extends gfl_review3_tests;
     start_traffic(64'd1 << 40, 64'd1 << 40);
     foreach (gaps[g]) begin
       longint counts[2][8];
+      longint first[2][2][8];
+      longint last[2][2][8];
       env.source[0].gap_pct = gaps[g];
       env.source[1].gap_pct = gaps[g];
       env.clocks(2000);
-      clear_lane_tx_data();
+      clear_lane_tx_data(first);
       env.clocks(8000);
-      read_lane_tx_data(counts);
+      read_lane_tx_data(counts, last);
       for (int d = 0; d < 2; d++) begin
         longint total = 0;
+        real margin = 0.0;
         string line = "";
         foreach (counts[d][l]) total += counts[d][l];
         for (int l = 0; l < 8; l++) begin
-          real expected = real'(total) * real'(env.rate[l] == GFL_TB_NRZ ? 1 : 2) / 12.0;
-          real tolerance = 0.03 * expected + 16.0;
+          real expected = real'(last[d][0][l] - first[d][0][l]);
+          real rotation = real'(last[d][1][l] - first[d][1][l]);
+          real weighted = real'(total) * real'(env.rate[l] == GFL_TB_NRZ ? 1 : 2) / 12.0;
+          real tolerance = 0.04 * expected + 12.0;
           real deviation = real'(counts[d][l]) - expected;
-          line = {line, $sformatf(" %0d:%0d/%0.0f", l, counts[d][l], expected)};
+          real apart = rotation > expected ? rotation - expected : expected - rotation;
+          if (apart - tolerance > margin) margin = apart - tolerance;
+          line = {line, $sformatf(" %0d:%0d/%0.0f/%0.0f/%0.0f", l, counts[d][l], expected, rotation, weighted)};
           if (deviation > tolerance || -deviation > tolerance) begin
-            env.error($sformatf("%s gap %0d%%: LANE%0d_TX_DATA %0d of %0d, weighted share %0.0f within %0.0f",
+            env.error($sformatf("%s gap %0d%%: LANE%0d_TX_DATA %0d of %0d, model %0.0f within %0.0f",
                                 env.model[d].name, gaps[g], l, counts[d][l], total, expected, tolerance));
           end
         end
-        $display("INFO %s gap %0d%% LANE_TX_DATA (lane:read/expected)%s", env.model[d].name, gaps[g], line);
+        $display("INFO %s gap %0d%% LANE_TX_DATA (lane:read/model/rotation/weighted)%s", env.model[d].name, gaps[g],
+                 line);
+        $display("INFO %s gap %0d%% rotation lies %0.0f flits beyond the tolerance on its farthest lane, %0d urgent and %0d deficit picks in all",
+                 env.model[d].name, gaps[g], margin, env.share[d][0].urgent_picks, env.share[d][0].deficit_picks);
+        if (margin > widest) widest = margin;
         if (total == 0) env.error($sformatf("%s gap %0d%%: no DATA counted", env.model[d].name, gaps[g]));
       end
     end
+    if (widest <= 0.0) env.error("plain rotation stays within the tolerance at every load, the test proves nothing");
     // LANE_TX_DATA was cleared in the middle of traffic, so the counters are
     // not compared with the model here.
     stop_traffic();
