@@ -584,7 +584,7 @@ class gfl_tb_env;
         if (timeouts < out_dir.timeout_replays) timeouts = out_dir.timeout_replays;
         compare(id, "CNT_ACK_TIMEOUT", link_count[id][6], out_dir.timeout_replays, timeouts);
       end
-      compare(id, "CNT_NAK_DROP", link_count[id][3], 0, 0);
+      compare(id, "CNT_NAK_DROP", link_count[id][3], 0, out_dir.nak_drops_possible());
       compare(id, "CNT_STALE", link_count[id][8], 0, 0);
       compare(id, "CNT_DUP", link_count[id][9], in_dir.expected_dups(), in_dir.expected_dups());
       if (in_dir.expected_dups() > in_dir.dup_bound()) begin

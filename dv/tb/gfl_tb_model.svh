@@ -79,6 +79,12 @@ class gfl_tb_dir_model;
   longint o_until[$];
   longint ack_timeout;
   longint timeout_replays;  // replays only the ack timeout explains
+  // NAK record queue: every good NAK this sender took, in arrival order, and
+  // the first replay each one started
+  longint record_arrival[$];
+  longint record_replayed[$];  // -1 while none
+  longint nak_record[longint][$];  // record of each entry of nak_arrivals
+  longint nak_arrival_spread;  // far RX lanes to the replay buffer, at most
   longint unexplained_replays;
   longint checked_replays;
 
@@ -95,6 +101,7 @@ class gfl_tb_dir_model;
     holdoff_period = 256;
     nak_gap_min = -1;
     ack_timeout = 8192;
+    nak_arrival_spread = 250;
     foreach (last_first[l]) begin
       last_first[l] = -1;
       mark_max[l] = -1;
@@ -263,6 +270,9 @@ class gfl_tb_dir_model;
   // REPLAY PREDICTION
   function void anchor_o(longint cycle);
     nak_arrivals.delete();
+    nak_record.delete();
+    record_arrival.delete();
+    record_replayed.delete();
     round_last.delete();
     pair_first.delete();
     o_value.delete();
@@ -293,13 +303,17 @@ class gfl_tb_dir_model;
   function void take_nak(gfl_ref_flit_t flit, longint cycle);
     bit [11:0] base = flit.payload[11:0];
     if (!anchored) return;
+    record_arrival.push_back(cycle);
+    record_replayed.push_back(-1);
     for (int i = 0; i < 512; i++) begin
       if (flit.payload[32+i]) begin
         longint index = unwrap(base + 12'(i));
         while (nak_arrivals[index].size() > 0 && nak_arrivals[index][0] < cycle - credit_life) begin
           void'(nak_arrivals[index].pop_front());
+          void'(nak_record[index].pop_front());
         end
         nak_arrivals[index].push_back(cycle);
+        nak_record[index].push_back(record_arrival.size() - 1);
       end
     end
   endfunction
@@ -310,6 +324,7 @@ class gfl_tb_dir_model;
   function bit take_round_nak(longint index, longint cycle);
     int found = -1;
     longint gap;
+    longint record;
     if (!nak_arrivals.exists(index)) return 1'b0;
     foreach (nak_arrivals[index][i]) begin
       if (nak_arrivals[index][i] < cycle - credit_life) continue;
@@ -321,7 +336,12 @@ class gfl_tb_dir_model;
     gap = cycle - nak_arrivals[index][found];
     if (nak_gap_min < 0 || gap < nak_gap_min) nak_gap_min = gap;
     if (gap > nak_gap_max) nak_gap_max = gap;
-    for (int i = 0; i <= found; i++) void'(nak_arrivals[index].pop_front());
+    record = nak_record[index][found];
+    if (record_replayed[record] < 0) record_replayed[record] = cycle;
+    for (int i = 0; i <= found; i++) begin
+      void'(nak_arrivals[index].pop_front());
+      void'(nak_record[index].pop_front());
+    end
     return 1'b1;
   endfunction
 
@@ -368,6 +388,41 @@ class gfl_tb_dir_model;
       env.error($sformatf("%s: lane %0d replayed %0d, which no unused NAK taken by the TX named and which was not O at an ack timeout",
                           name, lane.lane, index));
     end
+  endfunction
+
+  // A NAK is dropped only when it finds 4 records waiting in the queue. A
+  // record waits at most from its arrival at the far RX lanes until the
+  // first replay that it or a later record started leaves a lane, because
+  // records are loaded in order. A NAK that never finds 4 others that might
+  // still wait, from its own arrival to nak_arrival_spread cycles later,
+  // cannot have been dropped.
+  function longint nak_drops_possible();
+    longint loaded_by[$];
+    longint proof = -1;
+    longint possible = 0;
+    int count = record_arrival.size();
+    loaded_by = record_replayed;
+    for (int r = count - 1; r >= 0; r--) begin
+      if (loaded_by[r] >= 0 && (proof < 0 || loaded_by[r] < proof)) proof = loaded_by[r];
+      loaded_by[r] = proof;
+    end
+    for (int i = 0; i < count; i++) begin
+      int deepest = 0;
+      if (record_arrival[i] < window_start) continue;
+      for (int k = 0; k < count; k++) begin
+        longint probe = record_arrival[k];
+        int waiting = 0;
+        if (probe < record_arrival[i] || probe > record_arrival[i] + nak_arrival_spread) continue;
+        for (int j = 0; j < count; j++) begin
+          if (j != i && record_arrival[j] <= probe && (loaded_by[j] < 0 || loaded_by[j] > probe)) waiting++;
+        end
+        if (waiting > deepest) deepest = waiting;
+      end
+      if (deepest >= 4) possible++;
+    end
+    if (possible > 0) $display("INFO %s: %0d of %0d NAKs taken found 4 records that might still wait", name,
+                               possible, count);
+    return possible;
   endfunction
 
   // Every number the far RX must have found lost is NAKed
