@@ -102,14 +102,31 @@ and per lane LANE_CNT_UNCORR, LANE_CNT_CORRECTED and LANE_TX_DATA, since the
 lane model knows every error it injected and puts at most 15 into a codeword
 it means to be correctable. LANE_TX_DATA of lane l is the number of DATA flits,
 first transmissions and replays, that the lane stream carried, and tests clear
-and read it with no traffic in flight. CNT_NAK_DROP must be 0 in every test
-but top_nak_queue_full, which fills the NAK queue on purpose. The other counters are checked against bounds:
+and read it with no traffic in flight. The other counters are checked against bounds:
 
 * CNT_ACK_TIMEOUT from the replays that only the ack timeout explains up to
   the lost NAKs and replays plus one, and 0 in runs without lost codewords,
 * CNT_LOST from the numbers the far RX must have found lost up to the DATA
   copies destroyed,
-* LANE_CNT_CODEWORDS within a few codewords of the lane stream's count.
+* LANE_CNT_CODEWORDS within a few codewords of the lane stream's count,
+* CNT_NAK_DROP from 0 up to the NAKs that may have found the record queue
+  full, as below.
+
+A NAK is dropped only when it finds 4 records waiting (Interface
+specification, Replay). Records are loaded in arrival order, so a record
+waits at most from its codeword's arrival at the far RX lanes until the first
+replay that it or a later record started leaves a lane. The model counts a
+NAK as a possible drop when, at some point from its own arrival to 250 cycles
+later, at least 4 other NAKs might still be waiting by that rule. The 250
+cycles cover the decoder's correction latency, its buffered beats and the
+flit's place in its codeword. In runs with few losses no NAK qualifies and
+the bound is 0. Under the error rates of top_random_errors and
+top_reinit_errors it is loose, between 25 and 75 of the NAKs taken on seeds
+1 and 2, because the model sees a record's load only when its first replay
+leaves a lane, so there the counter is checked for little more than a
+plausible range. An exact prediction needs a model of the replay output as it
+drains onto the lanes. top_nak_queue_full fills the queue on purpose and
+checks that at least one NAK is dropped.
 
 The NAK and replay counters must be zero in runs without lost codewords.
 
@@ -1209,21 +1226,82 @@ pinned down, and each is in the suite.
        in the middle of full traffic, then an idle link soft reset of B and
        a fresh session of 6000 flits each way with errors
      - delivery exactly once and in order across the resets, then every
-       counter, NAK and replay of the fresh session against the model
+       counter, NAK and replay of the fresh session against the model, with
+       CNT_NAK_DROP within the model's bound
    * - top_lane_shares_mix
      - lanes 1, 3, 5 and 7 NRZ and the others PAM4, sustained traffic with
        0%, 60%, 75% and 85% idle cycles at the source, which offers 2, 0.8,
        0.5 and 0.3 flits per cycle to lanes that carry about 0.81
-     - each lane's LANE_TX_DATA over 8000 cycles within 3% plus 16 flits of
-       its weighted share (2 for PAM4, 1 for NRZ) of the total, at both
-       ends, cleared and read with traffic in flight
+     - each lane's LANE_TX_DATA over 8000 cycles within 4% plus 12 flits of
+       the share model's count, at both ends, cleared and read with traffic
+       in flight, and plain rotation outside that tolerance in at least one
+       window
 
-top_lane_shares_mix fails at the two lowest loads. Its prediction is the
-plain weighted share and leaves out the rule that a lane whose slot is due with
-an empty queue is served first. On seeds 1 and 2 the NRZ lanes carry up to 14%
-more than their weighted share at 75% and 85% idle, beyond the tolerance, while
-the windows at 0% and 60% idle are within it. A prediction that follows the
-slot timing of each lane is needed before the test can pass.
+top_reinit_errors used to expect CNT_NAK_DROP to be 0. In the fresh session
+of seed 1 every replay of B goes out on one lane, one flit about every 12
+cycles, so B's replay output stays full and the record being scanned waits
+behind it for about 100 cycles. Six NAK flits from A arrive at B within 47
+cycles meanwhile, and B drops two of them at a full queue, which the
+Interface specification (Replay) allows. Each number they named is NAKed
+again and replayed, and every other counter matches the model exactly. The
+drop bound is loose in this run (46 of the 58 NAKs B took could have been
+dropped by the rule above), because the model sees a record's load only when
+its first replay leaves a lane.
+
+The share model places every flit the client gave by the rules of the
+Interface specification (Transmit) and the slot alternation rule, cycle by
+cycle, from the slot requests that each lane stream implies (a slot is
+requested when 5 beats remain before its first beat). Up to two flits are
+placed per cycle, from the cycle after they were taken. A lane may take a
+flit when its queue holds fewer than 2 and its last queued DATA is of
+another bank. Among those, a lane whose slot is requested in that cycle with
+an empty queue is served first, and it spends a deficit unit only when it
+has one. Otherwise the next lane in round-robin order with deficit left is
+served, and all deficits are refilled to the weights (2 for PAM4, 1 for NRZ)
+when no such lane has any. The specification does not say whether a lane
+served for its due slot spends deficit, nor which of two such lanes goes
+first. The model spends it when there is some and takes the first in
+round-robin order. STATUS flits are left out, which the 12 flits cover.
+
+The same model with weight 1 on every lane stands for plain rotation, which
+is what the deficit dispatch turns into when its deficits never refill
+(M04). The results on seeds 1 and 2 are below, over both ends. The largest
+deviation is that of one lane from the model, and the rotation figure is how
+far the rotation prediction lies beyond the tolerance on its farthest lane.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 21 21 21 21
+
+   * - Idle cycles
+     - NRZ share read
+     - largest deviation from the model
+     - the same against the tolerance
+     - rotation beyond the tolerance
+   * - 0%
+     - 33.3%
+     - 2 flits
+     - 6%
+     - none, the lanes are full
+   * - 60%
+     - 34.1% to 34.4%
+     - 15 flits
+     - 30%
+     - none, the lanes are nearly full
+   * - 75%
+     - 34.9% to 35.4%
+     - 21 flits
+     - 81%
+     - 87 to 91 flits
+   * - 85%
+     - 35.3% to 36.4%
+     - 16 flits
+     - 78%
+     - 43 to 55 flits
+
+The plain weighted share would give the NRZ lanes 33.3%, and at 75% and 85%
+idle they carry up to 14% more than that, because a lane whose deficit is
+spent is still served when its slot is due with an empty queue.
 
 Two faults have no test here, because the ports do not show them to the
 cycle. A first NAK period one cycle longer after a flush moves a repeated NAK
@@ -1381,8 +1459,9 @@ none of them is known to be equivalent:
      - top_traffic_pam4x8
      - The deficits never refill, so dispatch falls back to plain rotation.
        All eight lanes are PAM4 with equal weight, and the test does not check
-       which lane takes a flit. top_lane_shares_mix, written for it, fails on
-       its own share prediction (Known issues in the README).
+       which lane takes a flit. top_lane_shares_mix, written for it, now
+       predicts the shares from the slot timing and passes on the product.
+       Whether it kills M04 has not been run.
    * - M21
      - top_random_errors
      - The NAK period timer is left at full scale by a flush, so the first
