@@ -1442,8 +1442,9 @@ The reasons for the waived rows are in dv/mutants/waived.tsv. M26 and M32
 are proved equivalent by eqy, and M13 was judged equivalent by reasoning
 only. M03, once waived by reasoning, is now killed by top_traffic_pam4x8,
 because slot alternation and the INIT fill changed the lines around it. M24 is
-killed by top_reinit_errors in that run, but top_reinit_errors fails on the
-product, so M24 stays a known survivor. M27 is killed by top_irq_after_reset,
+killed by top_reinit_errors in that run, when top_reinit_errors still failed
+on the product, so M24 stays a known survivor. top_reinit_errors now passes
+with the CNT_NAK_DROP bound, and M24 has not been run against it since. M27 is killed by top_irq_after_reset,
 the test added for it. The known survivors are listed with their reasons in
 dv/mutants/known_survivors.tsv, so make mutants reports them and passes, and
 none of them is known to be equivalent:
