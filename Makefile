@@ -28,6 +28,7 @@ LINT_BUILDS := rtl/gfl_top.f
 -include formal/formal.mk
 -include syn/synth.mk
 -include syn/pnr.mk
+-include syn/gls_top.mk
 
 .PHONY: all lint test test-runs coverage elab model mutants mutants-eqy clean $(TESTS)
 
