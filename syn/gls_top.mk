@@ -29,7 +29,7 @@ GLS_TOP_CELLS = $(foreach family,$(GLS_TOP_FAMILIES),$(wildcard $(GLS_TOP_STDCEL
 # Coverage is left out, because line coverage of netlists means nothing
 GLS_TOP_VFLAGS = $(filter-out --coverage-%,$(VFLAGS)) --timescale 1ps/1ps
 
-.PHONY: gls-top gls-top-check
+.PHONY: gls-top gls-top-check gls-top-units
 
 gls-top-check: synth-check
 	@test $(words $(GLS_TOP_CELLS)) -eq $$(($(words $(GLS_TOP_FAMILIES)) + 3)) || \
@@ -37,11 +37,16 @@ gls-top-check: synth-check
 	@test -z "$(filter gfl_fec_enc,$(GLS_TOP_UNITS))" || \
 	  { echo "gls-top: FAILED, gfl_fec_enc has one netlist per LANE_ID and cannot stand for every lane"; exit 1; }
 
+# The unit list is kept in the build, so that a new list rebuilds the testbench
+$(GLS_TOP_BUILD)/units.txt: gls-top-units
+	@mkdir -p $(@D)
+	@echo "$(GLS_TOP_UNITS)" | cmp -s - $@ || echo "$(GLS_TOP_UNITS)" >$@
+
 $(SYN_RESULTS)/%/1_2_yosys.v:
 	@$(MAKE) --no-print-directory synth-$*
 	@test -f $@ || { echo "gls-top: FAILED, no netlist $@"; exit 1; }
 
-$(GLS_TOP_TB): $(GLS_TOP_NETLISTS) $(TOP_REF_SOURCES) $(TOP_TB_SOURCES) $(wildcard dv/tb/*.svh) \
+$(GLS_TOP_TB): $(GLS_TOP_BUILD)/units.txt $(GLS_TOP_NETLISTS) $(TOP_REF_SOURCES) $(TOP_TB_SOURCES) $(wildcard dv/tb/*.svh) \
 	  $(TOP_CHECKERS) $(TOP_RTL) $(wildcard rtl/include/*.vh) syn/gls_top.vlt syn/models/asap7_flops.v | gls-top-check
 	@mkdir -p $(GLS_TOP_BUILD)
 	$(VERILATOR) $(GLS_TOP_VFLAGS) --build-jobs $(TOP_BUILD_JOBS) -Mdir $(GLS_TOP_BUILD) --top-module tb_top \
