@@ -15,7 +15,9 @@ module gfl_link_ctrl_checker (
     input wire       lc_status_send,
     input wire       lc_ev_link_up,
     input wire       lc_ev_link_down,
-    input wire       lc_ev_reinit
+    input wire       lc_ev_reinit,
+    input wire [19:0] cfg_init_guard,
+    input wire       rx_guard_done_q
 );
 
   `include "gfl_defs.vh"
@@ -99,6 +101,31 @@ module gfl_link_ctrl_checker (
   // Out of UP our mark and ack are the flushed ones, so no STATUS leaves
   assert property (@(posedge clk) disable iff (!rst_n) lc_status_send |-> lc_link_up)
   else $error("STATUS requested outside UP");
+
+  // RX INIT GUARD
+  // Cycles in INIT since rst_n or the last re-initialization. The guard ends
+  // in the cycle after this count first reaches INIT_GUARD, which may be
+  // written meanwhile.
+  logic [20:0] init_cycles;
+  logic        guard_reached;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_cycles   <= '0;
+      guard_reached <= 1'b0;
+    end else if (lc_link_state != GFL_LINK_INIT || lc_reinit_next) begin
+      init_cycles   <= '0;
+      guard_reached <= 1'b0;
+    end else begin
+      init_cycles   <= (init_cycles == '1) ? init_cycles : init_cycles + 21'd1;
+      guard_reached <= guard_reached || init_cycles >= {1'b0, cfg_init_guard};
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lc_link_state == GFL_LINK_INIT |-> rx_guard_done_q == guard_reached)
+  else $error("RX INIT guard %s after %0d cycles in INIT, INIT_GUARD %0d",
+              rx_guard_done_q ? "ended" : "still running", init_cycles, cfg_init_guard);
 
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {lc_link_state, lc_flush, lc_epoch, lc_init_send, lc_status_send}

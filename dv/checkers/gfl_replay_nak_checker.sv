@@ -6,6 +6,10 @@ module gfl_replay_nak_checker (
     input wire          ex_nak_rx_valid,
     input wire          rb_nak_drop,
     input wire [   2:0] queue_count_q,
+    input wire [   1:0] queue_head_q,
+    input wire [   1:0] queue_tail_q,
+    input wire [  11:0] ex_nak_rx_base,
+    input wire [ 511:0] ex_nak_rx_map,
     input wire          queue_push,
     input wire          queue_pop,
     input wire [ 511:0] scan_q,
@@ -49,6 +53,44 @@ module gfl_replay_nak_checker (
 
   assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> records != 3'd0)
   else $error("NAK record loaded from an empty queue");
+
+  // RECORD ORDER
+  // The ring pointers stay in step with the count, so a queue with no record
+  // has its head at its tail. Records are kept here as they arrive, and each
+  // load must take the oldest one of the current session.
+  logic [518:0] arrived[$];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arrived.delete();
+    end else if (lc_flush) begin
+      arrived.delete();
+    end else begin
+      if (queue_pop && arrived.size() != 0) void'(arrived.pop_front());
+      if (ex_nak_rx_valid && records < 3'd4) arrived.push_back({ex_nak_rx_base[11:5], ex_nak_rx_map});
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      2'(queue_tail_q - queue_head_q) == queue_count_q[1:0])
+  else $error("NAK record queue head %0d and tail %0d disagree with %0d records", queue_head_q,
+              queue_tail_q, queue_count_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(lc_flush) |->
+      queue_count_q == 3'd0 && queue_head_q == queue_tail_q && scan_q == '0 && !rb_cand_valid)
+  else $error("NAK record queue not empty after a flush");
+
+  logic [518:0] oldest;
+  logic         oldest_valid;
+
+  always_comb begin
+    oldest_valid = arrived.size() != 0;
+    oldest = oldest_valid ? arrived[0] : '0;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || lc_flush)
+      queue_pop |-> oldest_valid && {head_base[11:5], head_map} == oldest)
+  else $error("NAK record with base %0d loaded out of arrival order", head_base);
 
   // LOAD AND SCAN
   // A loaded record holds only outstanding numbers that are not held off,

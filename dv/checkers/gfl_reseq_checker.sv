@@ -75,6 +75,13 @@ module gfl_reseq_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       buffer_count_q <= BUFFER_DEPTH && committed <= BUFFER_DEPTH);
 
+  // OUT OF UP
+  // DATA is entered only while UP, and every flush empties the window, so a
+  // side in INIT holds no entered number and E is back at 0.
+  a_empty_out_of_up :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !lc_link_up && !lc_flush |-> rs_entered == '0 && rs_expected == '0);
+
   // CLIENT PORT
   a_axis_hold :
   assert property (@(posedge clk) disable iff (!rst_n)

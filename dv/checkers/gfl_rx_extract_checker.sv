@@ -387,3 +387,114 @@ bind gfl_rx_extract gfl_rx_extract_checker #(
     .newly_lost(u_loss.newly_lost),
     .*
 );
+
+// NAK timing of the RX request generator
+module gfl_rx_nak_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic lc_flush,
+    input logic [19:0] cfg_nak_period,
+    input logic [11:0] rs_expected,
+    input logic [1023:0] rs_entered,
+    input logic [1023:0] lost,
+    input logic [1023:0] passed,
+    input logic ex_nak_req_valid,
+    input logic sp_nak_req_ready,
+    input logic [11:0] ex_nak_req_base,
+    input logic [511:0] ex_nak_req_map
+);
+
+  // NAK PERIODS
+  // Periods are counted from rst_n or the flush. A number is NAKed in the
+  // period its request is accepted, and it is due again once neither that
+  // period nor the next holds it, if it is still lost and not entered.
+  logic [20:0] period_count;
+  logic [1023:0] naked_now;  // NAKed in this period
+  logic [1023:0] naked_last;  // NAKed in the last period
+  logic [1023:0] accepted;
+
+  wire accept = ex_nak_req_valid && sp_nak_req_ready;
+  wire period_over = period_count + 21'd1 >= {1'b0, cfg_nak_period};
+  wire [1023:0] lost_live = lost & ~passed;
+
+  always_comb begin
+    logic [11:0] number;
+    accepted = '0;
+    for (int i = 0; i < 512; i++) begin
+      number = ex_nak_req_base + 12'(i);
+      if (accept && ex_nak_req_map[i]) accepted[number[9:0]] = 1'b1;
+    end
+    accepted = accepted & lost_live;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      period_count <= '0;
+      naked_now    <= '0;
+      naked_last   <= '0;
+    end else if (lc_flush) begin
+      period_count <= '0;
+      naked_now    <= '0;
+      naked_last   <= '0;
+    end else if (period_over) begin
+      period_count <= '0;
+      naked_now    <= accepted;
+      naked_last   <= naked_now & ~passed;
+    end else begin
+      period_count <= period_count + 21'd1;
+      naked_now    <= (naked_now & ~passed) | accepted;
+      naked_last   <= naked_last & ~passed;
+    end
+  end
+
+  // DUE NUMBERS
+  // The two regions cover E rounded down to 32 onwards, so the indexes just
+  // below E stand for numbers past the end of region 1 and wait.
+  logic [1023:0] beyond;
+  logic [1023:0] due;
+  logic [1023:0] due_q;
+
+  always_comb begin
+    logic [9:0] index;
+    beyond = '0;
+    for (int i = 0; i < 32; i++) begin
+      index = {rs_expected[9:5], 5'd0} + 10'(i);
+      if (i < int'(rs_expected[4:0])) beyond[index] = 1'b1;
+    end
+    due = lost_live & ~rs_entered & ~(naked_now & ~passed) & ~(naked_last & ~passed) & ~beyond;
+  end
+
+  always_ff @(posedge clk) due_q <= due;
+
+  // REQUESTS
+  // With no request held, one is formed in the next cycle exactly when a
+  // number is due, and it names only numbers that were due.
+  logic [1023:0] named;
+
+  always_comb begin
+    logic [11:0] number;
+    named = '0;
+    for (int i = 0; i < 512; i++) begin
+      number = ex_nak_req_base + 12'(i);
+      if (ex_nak_req_map[i]) named[number[9:0]] = 1'b1;
+    end
+  end
+
+  a_nak_due_requested :
+  assert property (@(posedge clk) disable iff (!rst_n || lc_flush)
+      !ex_nak_req_valid && due != '0 |=> ex_nak_req_valid)
+  else $error("no NAK request in the cycle after a lost number fell due");
+
+  a_nak_not_due :
+  assert property (@(posedge clk) disable iff (!rst_n || lc_flush)
+      !ex_nak_req_valid && due == '0 |=> !ex_nak_req_valid)
+  else $error("NAK request formed with no number due");
+
+  a_nak_names_due :
+  assert property (@(posedge clk) disable iff (!rst_n || lc_flush)
+      !ex_nak_req_valid ##1 ex_nak_req_valid |-> (named & ~due_q) == '0)
+  else $error("NAK request with base %0d names a number that was not due", ex_nak_req_base);
+
+endmodule
+
+bind gfl_rx_nak gfl_rx_nak_checker u_chk (.*);

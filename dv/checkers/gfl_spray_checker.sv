@@ -8,6 +8,7 @@ module gfl_spray_checker #(
     input wire                   lc_reinit_next,
     input wire                   cfg_link_rst_set,
     input wire                   lc_link_up,
+    input wire                   lc_init_send,
     input wire                   s_axis_tvalid,
     input wire                   s_axis_tready,
     input wire [         1919:0] s_axis_tdata,
@@ -219,6 +220,24 @@ module gfl_spray_checker #(
 
   assert property (@(posedge clk) disable iff (!rst_n) write_status != '0 |-> lc_link_up)
   else $error("STATUS queued outside UP");
+
+  // INIT SCHEDULE
+  // Every INIT request of link control allows one queued INIT on each lane
+  // running at that time. A flush or a lane that stops cancels what is owed.
+  logic [NL-1:0] init_owed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_owed_q <= '0;
+    end else if (lc_flush) begin
+      init_owed_q <= '0;
+    end else begin
+      init_owed_q <= ((init_owed_q & ~write_init) | {NL{lc_init_send}}) & lane_running;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) (write_init & ~init_owed_q) == '0)
+  else $error("INIT queued on lanes %b without a request, owed on %b", write_init, init_owed_q);
 
   // LANE RULES
   // Eligibility is worked out here from the previous cycle's registers and
