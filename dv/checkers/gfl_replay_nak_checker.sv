@@ -67,7 +67,9 @@ module gfl_replay_nak_checker (
       arrived.delete();
     end else begin
       if (queue_pop && arrived.size() != 0) void'(arrived.pop_front());
-      if (ex_nak_rx_valid && records < 3'd4) arrived.push_back({ex_nak_rx_base[11:5], ex_nak_rx_map});
+      if (ex_nak_rx_valid && records < 3'd4) begin
+        arrived.push_back({ex_nak_rx_base[11:5], ex_nak_rx_map});
+      end
     end
   end
 
