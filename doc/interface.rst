@@ -1211,8 +1211,9 @@ far RX NAKs every number that is still missing again one to two NAK periods
 later, and the ack timeout covers O. The queue holds the NAKs that can arrive
 while one record is scanned, which is a few tens of cycles while replays can
 use most lanes. Each number of a record waits for room in the replay output,
-so when replays are confined to one or two healthy lanes a record of four or
-five numbers can take about a hundred cycles, and NAKs can then be dropped.
+so when replays are confined to one or two healthy lanes a number can wait
+about 20 cycles and a record of four or five numbers close to a hundred, and
+NAKs can then be dropped.
 
 The head record's bitmap is masked once, when it is loaded, with the numbers
 in [O, N) and with the holdoff vectors. The remaining numbers are then taken
