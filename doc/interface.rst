@@ -478,7 +478,10 @@ written into the queues as follows.
   RX reports locked, in sequence order, by weighted deficit round robin with
   weight 2 for PAM4 and 1 for NRZ (LANE_RATE). A lane whose slot is due now
   with an empty queue is served first, and the deficits are refilled when no
-  lane with room has any left.
+  lane with room has any left. A lane spends one unit of deficit on every
+  DATA flit it takes while it has deficit left, whether it was served for a
+  due slot or for its deficit. Where several lanes of one kind can be served,
+  the first in lane order after the lane served last goes first.
 * Replays go to running lanes whose LANE_DATA_EN bit is 1 and that the far RX
   reports locked and healthy, or, when none of those is healthy, to any
   running far-locked lane whose LANE_DATA_EN bit is 1. NAK flits go to the
