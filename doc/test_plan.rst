@@ -1276,10 +1276,10 @@ another bank. Among those, a lane whose slot is requested in that cycle with
 an empty queue is served first, and it spends a deficit unit only when it
 has one. Otherwise the next lane in round-robin order with deficit left is
 served, and all deficits are refilled to the weights (2 for PAM4, 1 for NRZ)
-when no such lane has any. The specification does not say whether a lane
-served for its due slot spends deficit, nor which of two such lanes goes
-first. The model spends it when there is some and takes the first in
-round-robin order. STATUS flits are left out, which the 12 flits cover.
+when no such lane has any. A lane served for its due slot spends deficit
+when it has some, and of two such lanes the first in round-robin order goes
+first (Interface specification, Transmit). STATUS flits are left out, which
+the 12 flits cover.
 
 The same model with weight 1 on every lane stands for plain rotation, which
 is what the deficit dispatch turns into when its deficits never refill
