@@ -1035,13 +1035,13 @@ Guards
 ~~~~~~
 
 After every re-initialization, rst_n included, a side ignores every INIT it
-receives during its first INIT_GUARD cycles in INIT (the init guard), and it
-keeps sending INIT meanwhile. An ignored INIT is not stored. The guard must
+receives during its first INIT_GUARD + 1 cycles in INIT (the init guard),
+counting the cycle it enters INIT, and it keeps sending INIT meanwhile. An ignored INIT is not stored. The guard must
 exceed the complete round trip, which is both lane latencies, the largest lane
 skew and the delay of the peer's answer, so that no echo from before the
 re-initialization can reach the side after it.
 
-The UP guard covers the first INIT_GUARD cycles after going UP. It must outlast
+The UP guard covers the first INIT_GUARD + 1 cycles in UP. It must outlast
 the lane latency plus the largest skew, which the init guard's bound already
 covers.
 
