@@ -1036,7 +1036,7 @@ Guards
 
 After every re-initialization, rst_n included, a side ignores every INIT it
 receives during its first INIT_GUARD + 1 cycles in INIT (the init guard),
-counting the cycle it enters INIT, and it keeps sending INIT meanwhile. An ignored INIT is not stored. The guard must
+and it keeps sending INIT meanwhile. An ignored INIT is not stored. The guard must
 exceed the complete round trip, which is both lane latencies, the largest lane
 skew and the delay of the peer's answer, so that no echo from before the
 re-initialization can reach the side after it.
