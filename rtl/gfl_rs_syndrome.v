@@ -48,8 +48,13 @@ module gfl_rs_syndrome (
     end
   endgenerate
 
-  always @(posedge clk) begin
-    if (beat_valid) begin
+  // The syndromes are reset although beat 0 masks them. Synthesis folds the
+  // mask and the beat_valid hold into shared gates, and the cell models then
+  // leave a bit of the first codeword unknown in gate-level simulation.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      syn <= {SYN_W{1'b0}};
+    end else if (beat_valid) begin
       syn <= syn_next;
     end
   end
