@@ -37,27 +37,33 @@ $(addprefix pnr-,$(filter-out gfl_top,$(SYN_ALL_UNITS))): pnr-%: synth-check
 	fi; \
 	echo "pnr: $* done ($$(($$(date +%s) - start)) s)"
 
-# GATE-LEVEL CHECK OF ROUTED UNITS
-# The routed netlist of every unit in PNR_UNITS runs its reset testbench in
-# Icarus from unknown values, first on the RTL to check the testbench. A
-# missing netlist fails the check rather than starting a layout run.
-GLS_LAYOUT_UNITS := $(PNR_UNITS)
-GLS_LAYOUT_NAMES := $(foreach unit,$(GLS_LAYOUT_UNITS),gls_$(unit:gfl_%=%)_rtl gls_$(unit:gfl_%=%)_netlist)
+# GATE-LEVEL CHECK OF UNITS
+# Each unit runs its reset testbench in Icarus from unknown values, first on
+# the RTL to check the testbench. A unit in PNR_UNITS is checked on its routed
+# netlist, and a missing one fails the check rather than starting a layout run.
+# gfl_align and gfl_regs have no routed layout, so they are checked on the
+# netlists of their own synthesis runs, which come first.
+GLS_SYNTH_UNITS := gfl_align gfl_regs
+GLS_UNITS := $(filter-out $(GLS_SYNTH_UNITS),$(PNR_UNITS)) $(GLS_SYNTH_UNITS)
+GLS_NAMES := $(foreach unit,$(GLS_UNITS),gls_$(unit:gfl_%=%)_rtl gls_$(unit:gfl_%=%)_netlist)
 GLS_TB_UNITS := $(filter-out gfl_rams,$(patsubst syn/gls/tb_gls_%.v,gfl_%,$(wildcard syn/gls/tb_gls_*.v)))
 
-.PHONY: gls-layout $(addprefix gls-,$(GLS_TB_UNITS))
+gls_netlist = $(if $(filter $(1),$(GLS_SYNTH_UNITS)),$(SYN_RESULTS)/$(1)/1_2_yosys.v,$(PNR_BUILD)/$(1)/$(1).v)
+gls_source = $(if $(filter $(1),$(GLS_SYNTH_UNITS)),make synth-$(1),make pnr-$(1))
 
-gls-layout: $(addprefix gls-,$(GLS_LAYOUT_UNITS))
+.PHONY: $(addprefix gls-,$(GLS_TB_UNITS))
+
+$(addprefix gls-,$(GLS_SYNTH_UNITS)): gls-%: synth-%
 
 $(addprefix gls-,$(GLS_TB_UNITS)): gls-gfl_%:
 	@mkdir -p $(GLS_BUILD)
 	@rm -f $(GLS_BUILD)/results/gls_$*_rtl $(GLS_BUILD)/results/gls_$*_netlist
-	@test -f $(PNR_BUILD)/gfl_$*/gfl_$*.v || \
-	  { echo "gls: gls_$*_netlist FAILED, no routed netlist, run make pnr-gfl_$* first"; exit 1; }
+	@test -f $(call gls_netlist,gfl_$*) || \
+	  { echo "gls: gls_$*_netlist FAILED, no netlist, run $(call gls_source,gfl_$*) first"; exit 1; }
 	@iverilog -g2012 -Irtl/include -y rtl -s tb_gls_$* -o $(GLS_BUILD)/$*_rtl.vvp \
 	  syn/gls/tb_gls_$*.v rtl/gfl_$*.v
 	@iverilog -g2012 -Irtl/include -s tb_gls_$* -o $(GLS_BUILD)/$*_netlist.vvp \
-	  syn/gls/tb_gls_$*.v $(PNR_BUILD)/gfl_$*/gfl_$*.v $(GLS_CELLS) \
+	  syn/gls/tb_gls_$*.v $(call gls_netlist,gfl_$*) $(GLS_CELLS) $(GLS_MODELS) \
 	  >$(GLS_BUILD)/$*_compile.log 2>&1 || { cat $(GLS_BUILD)/$*_compile.log; exit 1; }
 	@BUILD=$(GLS_BUILD) scripts/run_one.sh gls_$*_rtl vvp -n $(GLS_BUILD)/$*_rtl.vvp +seed=1
 	@BUILD=$(GLS_BUILD) scripts/run_one.sh gls_$*_netlist vvp -n $(GLS_BUILD)/$*_netlist.vvp +seed=1

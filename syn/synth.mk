@@ -20,7 +20,7 @@ SYN_ORFS = env TMPDIR=/tmp TERM=xterm $(MAKE) -j1 --no-print-directory -C $(FLOW
 	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_BUILD)/orfs \
 	NUM_CORES=$(SYN_CORES) SYN_NUM_LANES=$(SYN_LANES)
 
-.PHONY: synth synth-top synth-check gls gls-rtl gls-rams $(addprefix synth-,$(SYN_ALL_UNITS))
+.PHONY: synth synth-top synth-check gls gls-rams $(addprefix synth-,$(SYN_ALL_UNITS))
 
 synth-check:
 	@test -f "$(FLOW_HOME)/platforms/asap7/config.mk" || \
@@ -130,23 +130,12 @@ $(addprefix synth-,$(SYN_ALL_UNITS)): synth-%: synth-check
 	echo "synth: $* done ($$(($$(date +%s) - start)) s)"
 
 # GATE-LEVEL CHECK
-# The gfl_regs netlist runs the register testbench in Icarus from unknown
-# values, with the ASAP7 cell models and our macro models. Results are kept
-# apart from build/results, which make test clears. The routed units are
-# added by gls-layout in syn/pnr.mk.
-GLS_UNIT := gfl_regs
+# The unit checks are in syn/pnr.mk. Results are kept apart from build/results,
+# which make test clears.
 GLS_BUILD = $(SYN_BUILD)/gls
-GLS_NETLIST = $(SYN_BUILD)/orfs/results/asap7/gfl/$(GLS_UNIT)/1_2_yosys.v
 GLS_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
 	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
-GLS_TB := syn/gls/tb_gls_regs.v
-GLS_IVERILOG = iverilog -g2012 -Irtl/include -s tb_gls_regs
-
-gls-rtl:
-	@mkdir -p $(GLS_BUILD)
-	@rm -f $(GLS_BUILD)/results/gls_rtl
-	@$(GLS_IVERILOG) -o $(GLS_BUILD)/rtl.vvp $(GLS_TB) rtl/$(GLS_UNIT).v
-	@BUILD=$(GLS_BUILD) scripts/run_one.sh gls_rtl vvp -n $(GLS_BUILD)/rtl.vvp +seed=1
+GLS_MODELS := syn/models/fakeram7_256x256.v syn/models/fakeregfile_128x64.v
 
 # The macro wrappers and models must behave as the behavioural wrappers do
 gls-rams:
@@ -155,18 +144,21 @@ gls-rams:
 	@iverilog -g2012 -s tb_gls_rams -o $(GLS_BUILD)/rams_rtl.vvp syn/gls/tb_gls_rams.v \
 	  rtl/gfl_ram_1rw.v rtl/gfl_ram_1r1w.v
 	@iverilog -g2012 -s tb_gls_rams -o $(GLS_BUILD)/rams_macro.vvp syn/gls/tb_gls_rams.v \
-	  syn/gfl_ram_1rw_macro.v syn/gfl_ram_1r1w_macro.v syn/models/fakeram7_256x256.v \
-	  syn/models/fakeregfile_128x64.v
+	  syn/gfl_ram_1rw_macro.v syn/gfl_ram_1r1w_macro.v $(GLS_MODELS)
 	@BUILD=$(GLS_BUILD) scripts/run_one.sh gls_rams_rtl vvp -n $(GLS_BUILD)/rams_rtl.vvp +seed=1
 	@BUILD=$(GLS_BUILD) scripts/run_one.sh gls_rams_macro vvp -n $(GLS_BUILD)/rams_macro.vvp +seed=1
 
-gls: gls-rtl gls-rams synth-$(GLS_UNIT) gls-layout
-	@mkdir -p $(GLS_BUILD)
-	@rm -f $(GLS_BUILD)/results/gls_netlist
-	@$(GLS_IVERILOG) -o $(GLS_BUILD)/netlist.vvp $(GLS_TB) $(GLS_NETLIST) \
-	  $(GLS_CELLS) syn/models/fakeram7_256x256.v syn/models/fakeregfile_128x64.v \
-	  >$(GLS_BUILD)/compile.log 2>&1 || { cat $(GLS_BUILD)/compile.log; exit 1; }
-	@BUILD=$(GLS_BUILD) scripts/run_one.sh gls_netlist vvp -n $(GLS_BUILD)/netlist.vvp +seed=1
-	@for name in gls_rtl gls_rams_rtl gls_rams_macro gls_netlist $(GLS_LAYOUT_NAMES); do \
-	  grep -qx PASS $(GLS_BUILD)/results/$$name || { echo "gls: $$name FAILED"; exit 1; }; \
-	done
+# Every check runs, and only the result files of this run decide
+gls:
+	@rm -f $(addprefix $(GLS_BUILD)/results/,gls_rams_rtl gls_rams_macro $(GLS_NAMES))
+	-@$(MAKE) --no-print-directory gls-rams
+	-@for unit in $(GLS_UNITS); do $(MAKE) --no-print-directory gls-$$unit; done
+	@failed=0; \
+	for name in gls_rams_rtl gls_rams_macro $(GLS_NAMES); do \
+	  if grep -qx PASS $(GLS_BUILD)/results/$$name 2>/dev/null; then \
+	    echo "gls: $$name passed"; \
+	  else \
+	    echo "gls: $$name FAILED"; failed=1; \
+	  fi; \
+	done; \
+	exit $$failed
