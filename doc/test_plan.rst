@@ -1414,8 +1414,9 @@ Results
 ~~~~~~~
 
 The figures are from make mutants inside one run of .ci/run on a clean clone
-(JOBS=8, nothing else running). A row counts as killed when its table test or
-a test added for it in dv/mutants/added_tests.tsv fails.
+(JOBS=8, with one layout run beside it). A row counts as killed when its table
+test or a test added for it in dv/mutants/added_tests.tsv fails. A failing
+bound checker counts, as in make test.
 
 .. list-table::
    :header-rows: 1
@@ -1443,14 +1444,14 @@ a test added for it in dv/mutants/added_tests.tsv fails.
      - none
    * - gfl_spray
      - 6
-     - 3
+     - 5
      - M32
-     - M04, M31
+     - none
    * - gfl_replay
      - 4
-     - 3
+     - 4
      - none
-     - M34
+     - none
    * - gfl_rx_extract
      - 4
      - 3
@@ -1458,9 +1459,9 @@ a test added for it in dv/mutants/added_tests.tsv fails.
      - M21
    * - gfl_reseq
      - 2
-     - 1
+     - 2
      - none
-     - M24
+     - none
    * - gfl_regs
      - 3
      - 2
@@ -1468,51 +1469,59 @@ a test added for it in dv/mutants/added_tests.tsv fails.
      - none
    * - gfl_link_ctrl
      - 2
-     - 1
+     - 2
      - none
-     - M29
+     - none
 
 The reasons for the waived rows are in dv/mutants/waived.tsv. M26 and M32
 are proved equivalent by eqy, and M13 was judged equivalent by reasoning
-only. M03, once waived by reasoning, is now killed by top_traffic_pam4x8,
-because slot alternation and the INIT fill changed the lines around it. M27 is
-killed by top_irq_after_reset, the test added for it.
+only.
 
-Three more rows now have added tests, which were written after the run above,
-so its figures still count them as known survivors. We ran each added test
-once on a mutant schema build of the same tree (seed 1), and both tests also
-with +mutant=0, where they pass.
+Five rows that survived their table tests are killed by tests added for them,
+and two more now fail their table tests on a bound checker rule.
 
 .. list-table::
    :header-rows: 1
    :widths: 10 24 66
 
    * - Row
-     - Added test
+     - Killing test
      - How the test fails on the fault
+   * - M04
+     - top_lane_shares_mix (added)
+     - The deficits never refill and dispatch falls back to plain rotation,
+       which leaves the lane shares at 75% and 85% idle outside the share
+       model's tolerance.
    * - M24
-     - top_reinit_traffic
+     - top_reinit_traffic (added)
      - After the first link soft reset every number counts as entered, and
        the resequencer checker's a_load_held fails at B.
+   * - M27
+     - top_irq_after_reset (added)
+     - IRQ_STATUS reads with the lane-lock bit set in the first cycle after
+       reset.
+   * - M29
+     - top_rst_n_traffic (table)
+     - The link control checker's guard rule finds the RX INIT guard still
+       running in the cycle after its count reached INIT_GUARD.
    * - M31
-     - top_reinit_traffic
-     - INIT flits from an UP side fill every other slot. The INIT schedule
-       check finds 17 on one lane within four INIT periods, and others while
-       both ends are settled UP.
+     - top_traffic_pam4x8 (table), top_reinit_traffic (added)
+     - The sprayer checker finds an INIT queued without a request from link
+       control. top_reinit_traffic also finds 17 INIT flits from an UP side on
+       one lane within four INIT periods.
    * - M34
-     - top_nak_queue_reinit
+     - top_nak_queue_reinit (added)
      - A record of the first session is read when the first NAK of the
        second session arrives, and A replays numbers 117 to 191 that were
        never lost in the second session.
 
-top_reinit_errors also re-initializes with NAK traffic, but the numbers of its
-stale record are probably outside [O, N) when the first NAK of its fresh
-session arrives, so the load mask hides the record. top_nak_queue_reinit
-arranges the opposite.
+top_reinit_errors also re-initializes with NAK traffic, but every NAK there
+arrives twice within a few cycles, so a record that loads one NAK late costs
+almost nothing. top_nak_queue_reinit arranges the opposite.
 
-The known survivors are listed with their reasons in
-dv/mutants/known_survivors.tsv, so make mutants reports them and passes, and
-none of them is known to be equivalent:
+M21 is the one known survivor, listed with its reason in
+dv/mutants/known_survivors.tsv, so make mutants reports it and passes. It is
+not known to be equivalent.
 
 .. list-table::
    :header-rows: 1
@@ -1521,22 +1530,14 @@ none of them is known to be equivalent:
    * - Row
      - Test
      - What the test misses
-   * - M04
-     - top_traffic_pam4x8
-     - The deficits never refill, so dispatch falls back to plain rotation.
-       All eight lanes are PAM4 with equal weight, and the test does not check
-       which lane takes a flit. top_lane_shares_mix, written for it, now
-       predicts the shares from the slot timing and passes on the product.
-       Whether it kills M04 has not been run.
    * - M21
      - top_random_errors
      - The NAK period timer is left at full scale by a flush, so the first
        period after a re-initialization is one cycle longer. No port shows
-       the extra cycle (Tests for surviving mutants).
-   * - M29
-     - top_rst_n_traffic
-     - The RX guard, in which INIT flits are ignored, lasts one cycle longer.
-       No port shows the extra cycle (Tests for surviving mutants).
+       the extra cycle (Tests for surviving mutants). The NAK checker's
+       period rule sees it only when a number NAKed before a re-initialization
+       is still lost at a period boundary after it, which no passing test
+       arranges.
 
 Cost
 ~~~~

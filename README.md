@@ -70,6 +70,8 @@ make lint elab mutants test formal coverage
 | synth | Yosys and OpenSTA on ASAP7 at 360 MHz, unit by unit (outside CI) |
 | synth-full | gfl_top at eight lanes linked from its unit netlists and timed as one design (outside CI) |
 | pnr | the OpenROAD flow to detailed routing for the units in PNR_UNITS (outside CI) |
+| gls | gate-level reset checks of the routed units and of the synthesized gfl_align and gfl_regs in Icarus (outside CI) |
+| gls-top | top_traffic_pam4x8 with gfl_link_ctrl, gfl_regs and gfl_align as synthesized netlists, in Verilator (outside CI) |
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with yices,
 bitwuzla and ABC (for `make formal`), Python 3 with galois, zlib, rumur (for
@@ -101,7 +103,7 @@ test, Verilator 5.052), except where the row says otherwise.
 | cover points and bins of the test plan | all hit | 290 of 290 | make coverage |
 | formal proofs | all pass | 7 of 7 pass, 6 unbounded (link_ctrl and spray_lane by pdr, reseq_window, reseq_data, spray_ingress and replay by k-induction) and rs_dec bounded at depth 28, 167 s in all | make formal |
 | mutants of the FEC units | all killed or waived | 9 killed, 1 waived (M13, by reasoning) | make mutants |
-| mutants of the units tested at the top level, one schema build | all killed or waived | 13 killed, 2 proved equivalent by eqy (M26, M32), 6 known survivors (M04, M21, M24, M29, M31, M34) | make mutants |
+| mutants of the units tested at the top level, one schema build | all killed or waived | 18 killed, 2 proved equivalent by eqy (M26, M32), 1 known survivor (M21) | make mutants |
 | protocol models | no error | link: 1.69 M and 3.91 M states to depth 20 in two runs, replay pipeline: 895,004 states, full, in about 180 s | make model (run once, not in CI) |
 
 The goodput spread over seeds 1 to 3 is in doc/test_plan.rst. Seed 1 is the
@@ -135,9 +137,11 @@ eight-lane gfl_top were measured on the present RTL, with slot alternation and
 the INIT fill of empty slots in the sprayer, the RX merge and link control. The
 four units are those whose RTL changed after the previous synthesis. gfl_replay
 changed only in how one constant is written and gave the same netlist and
-figures as before. The rows of gfl_rs_dec, gfl_reseq, gfl_fec_enc, gfl_regs and
-gfl_align were not rerun, because their RTL has not changed since they were
-measured. Since then the SDC has gained a minimum input delay of 50 ps, which
+figures as before. The rows of gfl_reseq, gfl_fec_enc, gfl_regs and gfl_align
+were not rerun, because their RTL has not changed since they were measured.
+The gfl_rs_dec row and the decoders of the eight-lane row predate the reset
+of the syndrome register (Layout, Gate-level checks), which adds about 400
+cells per decoder. Since then the SDC has gained a minimum input delay of 50 ps, which
 constrains hold only and leaves these setup figures as they were.
 
 Every unit meets the clock. The sprayer lost about 230 ps of slack to the new
@@ -174,122 +178,120 @@ has no one-lane row. Its last complete run was on the first release's RTL, and
 a run on later RTL was stopped after about 95 minutes, still in technology
 mapping.
 
-`make gls` runs the gfl_regs netlist in Icarus from unknown values with the
-ASAP7 cell models and checks that every control output is known after reset.
-
 ## Layout
 
 `make pnr` takes the units in PNR_UNITS through the OpenROAD flow on ASAP7 to
 detailed routing, from the same config and SDC as synthesis, and times the
 routed design with extracted parasitics at the slow (WC) and fast (BC)
 corners. Slacks are in ps against the 2778 ps clock, and cells exclude fill
-and tap cells. syn/README.rst describes the flow and its reports.
+and tap cells. syn/README.rst describes the flow, its reports and every run.
 
 | unit | cells | area um2 | unrouted nets | DRC | WC setup | WC hold | BC setup | BC hold | target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| gfl_link_ctrl | 1,237 | 155.0 | 0 | 0 | 1686.5 | 55.6 | 1978.5 | 23.6 | `make pnr-gfl_link_ctrl` |
+| gfl_link_ctrl | 1,145 | 149.5 | 0 | 0 | 1773.1 | 26.3 | 2020.5 | 37.1 | `make pnr-gfl_link_ctrl` |
+| gfl_rs_roots | 8,077 | 1,176.6 | 0 | 0 | 1637.0 | 43.1 | 1938.5 | 37.8 | `make pnr-gfl_rs_roots` |
+| gfl_rs_syndrome | 11,715 | 1,762.8 | 0 | 0 | 1324.8 | 53.6 | 1789.6 | 40.7 | `make pnr-gfl_rs_syndrome` |
 
-The gfl_link_ctrl run has the 20 ps hold repair margin and the floorplan
-settings below. Its routed netlist passes the reset check (`make
-gls-gfl_link_ctrl`, seed 1).
+The three units pass: every net routed, no DRC violation and no negative
+slack at either corner. They were run one at a time with two threads, on the
+SDC's 50 ps minimum input delay. With a minimum input delay of 0, the first
+gfl_rs_roots run stopped in clock tree synthesis at the resizer's buffer
+limit, because every input path had to make up the whole clock insertion
+delay in hold buffers. The input's driving flop sits on the same clock tree
+in gfl_top, so the SDC now credits it with 50 ps, less than the 59 ps
+insertion delay of the smallest routed tree at the fast corner.
+gfl_rs_syndrome was laid out with the reset of its syndrome register (see
+Gate-level checks below).
 
-An earlier gfl_align run, at 40% utilization with abutted cells, had no
-global routing overflow but left 4,566 violations after the first detailed
-routing pass, 2,019 of them M2 end-of-line keep-out and most of the rest M2
-and M3 spacing and shorts. Pin placement is not the cause, because the 390
-ports take 390 of 2,264 pin slots. The placed unit has about 12.6 cell pins
-per um2 of core, mostly in AND-OR and OR cells of the shifter, and ASAP7
-cells are reached on M2. We now size the core for 30% utilization and pad
-every cell by two sites a side in global placement and one in detailed
-placement (syn/config.mk), for every unit.
-
-gfl_align and gfl_regs were then started side by side with these settings. The
-kernel stopped both for lack of memory during their first detailed routing
-pass, when other builds had taken the machine's memory (the router held 3.8 GB
-for gfl_align). By then the gfl_align pass was 80% through with 2,293
-violations, against 2,678 at the same point of the earlier run, whose die was
-a quarter smaller, so the violations per unit area fell by about a third.
-gfl_align was resumed from its global routing. Its first pass ended with 3,950
-violations (4,566 in the earlier run), 1,848 of them M2 end-of-line keep-out
-(2,019). The second pass brought them to 539 (303 M2 end-of-line keep-out) and
-the third to 387, where the earlier run still had 2,829 at 70% of its second
-pass, so the padding lets the router converge. We stopped the run halfway
-through the fourth pass (282 violations) when this round closed, so it has no
-routed figures. Both units were then run again from a clean start with
-`make pnr-gfl_regs` and the same flow steps for gfl_align, and stopped in
-their second detailed routing pass to leave the machine to the CI run, with
-1,277 violations left in gfl_regs and 447 in gfl_align. Neither unit has a
-routed layout after three attempts at gfl_align and two at gfl_regs, and
-their best figures are 282 violations for gfl_align and 1,277 for gfl_regs.
-After global routing (estimated parasitics, worst of both corners) the two units had
-no overflow and the following slacks.
-
-| unit | placed instances | hold buffers | setup ps | hold ps |
-| --- | --- | --- | --- | --- |
-| gfl_align | 10,157 | 1,527 | 943.6 | 37.5 |
-| gfl_regs | 14,744 | 2,130 | 1106.8 | 39.9 |
-
-These are interim figures, not the routed check of the table.
-
-The decoder can be laid out by its sub-blocks, which `make synth-<unit>`
-gives as follows on this round's RTL.
+The decoder is laid out by its sub-blocks, because gfl_rs_dec whole has
+81,272 cells. `make synth-<unit>` gives them as follows.
 
 | unit | cells | flops | area um2 | worst slack ps |
 | --- | --- | --- | --- | --- |
-| gfl_rs_syndrome | 10,476 | 301 | 1,658 | 1729.3 |
+| gfl_rs_syndrome | 10,872 | 301 | 1,685 | 1711.2 |
 | gfl_rs_ribm | 26,362 | 934 | 3,211 | 1957.4 |
 | gfl_rs_roots | 6,537 | 361 | 1,035 | 1850.8 |
 | gfl_rs_forney | 37,935 | 2,152 | 5,116 | 1999.8 |
 
-`make pnr-gfl_rs_roots` was started beside the resumed gfl_align and stopped
-in clock tree synthesis with RSZ-0060 (maximum buffer count). Hold repair
-found 325 endpoints failing, the worst by 139.5 ps (load to scan_active),
-almost all of them flops loaded straight from the lambda and omega ports
-(lambda_start, omega_start). It inserted 1,548 hold buffers on 7,545 placed
-instances and still left -41.7 ps (total -3,433 ps). Those ports have a
-minimum input delay of 0 against a propagated clock, so every such path must
-make up the whole clock insertion delay and the 20 ps margin in buffers.
-gfl_rs_syndrome, gfl_rs_ribm and gfl_fec_enc (31,130 cells) have `make
-pnr-<unit>` targets and reset testbenches for their routed netlists, but were
-not laid out, because no further layout could be started safely beside
-gfl_align in the time and memory left. gfl_rs_forney is too large for a layout
-run here.
+These units have no routed layout, and each is a listed miss:
 
-The new reset testbenches were run on the RTL and, for the decoder's sub-
-blocks, on their synthesized (not routed) netlists. Those of gfl_rs_ribm,
-gfl_rs_roots and gfl_rs_forney pass on the netlist. The gfl_rs_syndrome
-netlist gives unknown syndromes for the first codeword after power-up,
-although the RTL, from the same unknown start, gives known ones, and every
-later codeword is known. Synthesis has merged the beat_start mask of the old
-syndromes into the XOR trees, so this looks like X pessimism of the gate
-models rather than a fault, but it has not been shown.
+- gfl_align, after three attempts. The best run reached 282 router
+  violations in its fourth detailed routing pass. Its DRC came from M2 pin
+  access in a mux-dense unit, which 30% utilization and cell padding
+  (syn/config.mk) cured enough for the router to converge, but no run
+  finished in the time it had.
+- gfl_regs, after two attempts, with 1,277 violations left in the second
+  detailed routing pass of the better one.
+- gfl_fec_enc (31,130 cells), after two attempts. The first, on the 50 ps
+  input delay, stopped in clock tree synthesis at the buffer limit after 6,768
+  hold buffers. Its clock tree has five levels and 190 to 350 ps of insertion
+  delay at the slow corner, so 50 ps from the clock port leaves most of it to
+  buffers. The second ran on a trial SDC that counts input delays from the
+  clock pin of a capturing flop (-reference_pin) with a 20 ps minimum. It
+  needed no hold buffers and had no global routing overflow, with 1183.9 ps of
+  setup and 27.9 ps of hold slack on estimated parasitics. Its first detailed
+  routing pass left 9,933 violations, and we stopped it 20% into the second,
+  with the router at 13.1 GB, to free the machine for the CI run.
+- gfl_rs_ribm (26,362 cells) ran once on the same trial SDC, got through clock
+  tree synthesis with one hold buffer and global routing without overflow
+  (1460.7 ps setup, 30.5 ps hold, estimated), and was still in detailed
+  routing when this round closed.
 
-Units above 40,000 cells (gfl_spray, gfl_rx_extract, gfl_replay, gfl_reseq,
-and gfl_rs_dec whole) are not laid out whole on this machine. The detailed
-router holds about 4 GB for a 10,000-cell unit with two threads, and we expect
-about 9 GB for a 30,000-cell unit, so units of 77,000 to 244,000 cells need
-more memory than the 23 GB shared by every build here, and many hours of
-routing with two threads.
+The trial SDC is not in the repository. Adopting it changes the input timing
+of every unit and of the synthesis runs, so the three routed units would have
+to be timed again, and its search of each input's fanout has not been tried
+on the large units' synthesis timing. We expect it to be the way to lay out
+the units with deep clock trees.
 
-`make gls` checks the routed netlist of every unit in PNR_UNITS from reset
-with every flop unknown, so it fails until gfl_align, gfl_regs and
-gfl_rs_roots have been laid out. OpenSTA warns (STA-1111) that the FF library
-of the platform has timing groups on its XOR2, XNOR2 and HA cells that the SS
-library lacks. We have not checked which delays those arcs get at BC.
+gfl_rs_forney (37,935 cells), gfl_spray, gfl_rx_extract, gfl_replay,
+gfl_reseq and gfl_rs_dec whole are not laid out on this machine. The detailed
+router held 5.5 GB for the 11,715 cells of gfl_rs_syndrome and 13.1 GB for
+gfl_fec_enc, so units of 77,000 to 248,000 cells need more memory than the 23
+GB shared by every build here.
+
+### Gate-level checks
+
+`make gls` runs in Icarus from unknown flop values, with the ASAP7 cell
+models: the reset testbench of the routed netlist of every unit in PNR_UNITS,
+the same testbenches on the synthesized netlists of gfl_align and gfl_regs
+(which have no routed layout), and the RAM wrapper check on both wrapper
+views. Each testbench runs on the RTL first. The last run (seed 1) passed all
+12 checks. The synthesized gfl_rs_syndrome netlist used to leave one syndrome
+bit unknown for the whole first codeword, where the RTL gave known values.
+The cause was X pessimism of the cell models (synthesis had built that bit's
+next value from the flop output twice, in two terms that cancel in logic), so
+the syndrome register now has an asynchronous reset (396 cells in synthesis).
+The gfl_rs_dec row of the synthesis table and the eight-lane link predate
+this reset.
+
+`make gls-top` runs top_traffic_pam4x8 (seed 1, random initial state) in
+Verilator on tb_top with gfl_link_ctrl, gfl_regs and gfl_align replaced by
+their synthesized netlists in every instance of both gfl_top. It passed, and
+its log matches the RTL run line for line apart from timing lines. The build
+takes about 27 minutes and the run 74 s. Combinational cells are the
+platform's models. The two flop cells that synthesis uses come from
+syn/models/asap7_flops.v, because the platform's UDP flop models change their
+output in the active region and race the RTL flops that sample them.
+Checkers bound to the swapped units' internals are left out of that build.
+
+OpenSTA warns (STA-1111) that the FF library of the platform has timing
+groups on its XOR2, XNOR2 and HA cells that the SS library lacks. We have not
+checked which delays those arcs get at BC.
 
 ## Known issues
 
-- top_reinit_errors fails on the merged design (seed 1, cycle 37460): B's CNT_NAK_DROP reads 2 where the reference model expects 0. It passed on seeds 1 and 2 before the INIT fill of empty slots was merged, and whether the model or the design is wrong was not found. Because it fails on the product, it no longer counts as the killing test of M24, which is a known survivor again.
-- top_lane_shares_mix fails on its own prediction, not on the design: it expects each lane's LANE_TX_DATA share to follow the plain 2:1 rate weighting at 75% and 85% idle, and leaves out the rule that a lane whose slot is due with an empty queue is served first, so the NRZ lanes carry up to 14% more than predicted. At 0% and 60% idle the shares match. The prediction needs each lane's slot timing.
+- CNT_NAK_DROP is checked against a bound, not an exact count, because the specification drops a NAK at a full record queue without bounding how often that happens. Under the error rates of top_random_errors and top_reinit_errors the bound allows 25 to 75 drops where the design makes a few, so there the counter gets little more than a range check (Test plan, Reference model).
 - The RX lane queues are two flits deep because the sprayer never sends two flits of one kind (DATA of one bank or NAK) in consecutive slots of a lane, and the RX merge pairs INIT flits (doc/architecture.rst, Slot alternation). That depth comes from a cycle model with random lane skews and kinds and a local search, not from a proof, and DATA of one bank on seven or eight lanes has no directed top-level test.
 - STATUS flits carry no order, so a STATUS overtaken by an older copy on a slower lane can leave FAR_LANES stale until the next STATUS (Design review row 30, no test). This belongs with lane health in the third release.
 - The five counterexamples of the replay pipeline model (Design review rows 31 to 35) are fixed by design and checked by the model and the bound checkers. Rows 31 to 34 each have a directed test (top_timeout_first_flit, top_recheck_waiting, top_ready_sees_beat, top_clear_delayed), but the ports cannot show that a waiting read was rechecked (row 32), which only the replay checker asserts.
 - A side sends NULL flits while DOWN. Four link soft resets of one side within one UP guard of its peer would bring its epoch back to the one the peer stored, and the peer would take those NULLs as current (doc/interface.rst, INIT and STATUS flits). Found by reasoning, no test.
 - The link model is searched to a depth of 20 rules, not exhaustively, and checks no liveness. The replay pipeline model leaves out the output queue, stale acks and the ack timer's count (doc/protocol_model.rst).
-- Mutants M13 (aligner), M32 (sprayer) and M26 (registers) survive their tests and are waived. M26 and M32 are proved equivalent by eqy (make mutants-eqy, about 11 minutes for both, run once and not in CI), and the M32 proof was run on gfl_spray_ctrl before the INIT fill of empty slots changed that file. M13 is waived as equivalent by reasoning only. M03, waived by reasoning before, is now killed by top_traffic_pam4x8 and its waiver is gone.
-- Six mutants of the units tested at the top level survive (M04, M21, M24, M29, M31, M34), and none is known to be equivalent. They are listed with their reasons in dv/mutants/known_survivors.tsv, which make mutants reports apart from kills and waivers so that CI passes. M27 survived its table test and is killed by top_irq_after_reset, the test added for it (dv/mutants/added_tests.tsv). M24 and M34 survive, and top_reinit_errors, written for them, fails on the product (below). M04 has no killing test, because top_lane_shares_mix, written for it, fails on its own prediction. M21 and M29 change timing by one cycle where the specification fixes no cycle that the ports show. doc/test_plan.rst (Mutants) gives what each test misses. Mutants M06, M07, M20, M23 and M28 left the table because their lines were rewritten.
+- Mutants M13 (aligner), M32 (sprayer) and M26 (registers) survive their tests and are waived. M26 and M32 are proved equivalent by eqy (make mutants-eqy, about 11 minutes for both, run once and not in CI), and the M32 proof was run on gfl_spray_ctrl before the INIT fill of empty slots changed that file. M13 is waived as equivalent by reasoning only.
+- M21 survives its test and is a known survivor, not known to be equivalent: a flush leaves the NAK period timer at full scale, so the first period after a re-initialization is one cycle longer, and the specification fixes no cycle of the NAK period that the ports show. It is listed in dv/mutants/known_survivors.tsv, which make mutants reports apart from kills and waivers so that CI passes. The other rows that survived their table tests are killed by tests added for them (dv/mutants/added_tests.tsv: M04, M24, M27, M31, M34) or by bound checker rules in their table tests (M29, M31), as doc/test_plan.rst (Mutants) lists. Mutants M06, M07, M20, M23 and M28 left the table because their lines were rewritten.
 - The decoder's formal proof is bounded (depth 28 at 5-beat codewords).
 - The replay buffer's proof leaves the NAK record scan open, so it covers no holdoff, ack timeout or record rule, and it checks a replay's data against the flit written for its number only while that number has been written once since the flush (Test plan, Formal proofs).
 - gfl_top at eight lanes is synthesized from unit netlists (`make synth-full`), so nothing is optimized across unit boundaries, and it is timed before placement only.
-- Only gfl_link_ctrl has a completed layout (see Layout). The gfl_align layout was stopped in its fourth detailed routing pass with 282 violations left, gfl_regs for lack of memory in its first, gfl_rs_roots stopped in clock tree synthesis at the hold buffer limit, and gfl_fec_enc and the other sub-blocks of the decoder were not laid out.
-- `make gls` fails because gfl_align, gfl_regs and gfl_rs_roots have no routed netlist for their gate-level reset checks.
+- Layout: gfl_link_ctrl, gfl_rs_roots and gfl_rs_syndrome are routed and pass. gfl_align (three attempts, best 282 router violations), gfl_regs (two, best 1,277) and gfl_fec_enc (two, stopped at the hold buffer limit, then after one detailed routing pass with 9,933 violations on a trial SDC) are listed misses. gfl_rs_ribm was in detailed routing on the trial SDC when this round closed. gfl_rs_forney and the units above 40,000 cells are not laid out here (see Layout).
+- The SDC's 50 ps minimum input delay is counted from the clock port. Units with deep clock trees (gfl_fec_enc, 190 to 350 ps of insertion delay) need input delays counted from a capturing flop's clock instead, which the trial SDC does. It is not adopted yet, because the routed units would have to be timed again under it and its fanout search per input has not been run on the large units' synthesis timing.
+- `make gls-top` has only gfl_link_ctrl, gfl_regs and gfl_align as gates. A build with the decoder's sub-blocks added did not fit beside the layout runs, and gfl_fec_enc cannot be swapped (one netlist per LANE_ID). Its two flop cell models are our own (syn/models/asap7_flops.v), because the platform's UDP flops race the RTL in Verilator.
+- The gfl_rs_dec synthesis row and the decoders of the eight-lane gfl_top row predate the reset of the syndrome register.
