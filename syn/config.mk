@@ -79,7 +79,4 @@ export CELL_PAD_IN_SITES_DETAIL_PLACEMENT ?= 1
 # TIMING REPAIR
 # Hold is repaired with a 20 ps margin, because the repair works on estimated
 # parasitics and the final check on parasitics extracted from the routes.
-# Inputs have a minimum delay of 50 ps against a propagated clock
-# (syn/constraint.sdc), so the input paths to a flop still get some hold
-# buffers.
 export HOLD_SLACK_MARGIN ?= 20
