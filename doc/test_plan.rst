@@ -1542,7 +1542,8 @@ not known to be equivalent.
 Cost
 ~~~~
 
-In the same run the schema's testbench build took 478 s with four compiler
-jobs, and its 21 runs and the check took 307 s on 8 jobs. The FEC units'
-share ran beside the build. Lint, elaboration and make mutants together took
-about 15 minutes of the run, including the package installation.
+In the same run the schema's testbench build took 345 s with four compiler
+jobs, and its runs (the table tests of the 21 rows, the added tests and the
+check) took 259 s on 8 jobs. The FEC units' share ran beside the build. Lint,
+elaboration and make mutants together took about 15 minutes of the run,
+including the package installation.

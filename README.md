@@ -86,22 +86,22 @@ test, Verilator 5.052), except where the row says otherwise.
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
 | latency TX client to RX client, 8 PAM4 lanes, zero skew, no errors, worst slot | 150 cycles | 76 cycles | make test (top_latency) |
-| the same at NRZ | 150 cycles | 129 cycles | make test (top_latency) |
-| the same with every codeword corrected by the decoder, PAM4 | reported only | 148 cycles | make test (top_latency) |
+| the same at NRZ | 150 cycles | 128 cycles | make test (top_latency) |
+| the same with every codeword corrected by the decoder, PAM4 | reported only | 147 cycles | make test (top_latency) |
 | burst of 40 flits at zero skew, PAM4, worst flit | reported only | 86 cycles | make test (top_latency) |
-| goodput at 8 PAM4 lanes, 1 uncorrectable codeword in 200 per lane, 1 us complete loop (358 cycles), against error-free, 90,000 cycles with about 100 uncorrectable codewords per direction | 98% | 98.4% (A to B), 98.7% (B to A), run alone after the split | make test (top_goodput) |
-| the same at 1 us of lane round trip (loop of 623 cycles) | reported only | 82.1% (A to B), 83.1% (B to A), run alone | make test (top_goodput_rt1) |
-| the same at 2 us of lane round trip (loop of 984 cycles) | reported only | 62.5% (A to B), 61.8% (B to A), run alone | make test (top_goodput_rt2) |
+| goodput at 8 PAM4 lanes, 1 uncorrectable codeword in 200 per lane, 1 us complete loop (356 cycles), against error-free, 90,000 cycles with about 100 uncorrectable codewords per direction | 98% | 98.61% (A to B), 98.60% (B to A) | make test (top_goodput) |
+| the same at 1 us of lane round trip (loop of 623 cycles) | reported only | 82.5% (A to B), 83.8% (B to A) | make test (top_goodput_rt1) |
+| the same at 2 us of lane round trip (loop of 984 cycles) | reported only | 62.8% (A to B), 61.9% (B to A) | make test (top_goodput_rt2) |
 | error-free goodput against summed lane capacity at the shortest, 1 us and 2 us loops | within 2% | 99.2% to 99.3% | make test (top_goodput) |
 | goodput against summed lane capacity, 1, 2, 4 and 8 lanes, PAM4, NRZ and mixed | within 2% | 98.99% to 100.5% | make test (top_goodput_mix) |
 | goodput after a lane is added under traffic, against the new capacity | reported only | 99.7% before and after | make test (top_lane_add) |
 | decoder, last beat in to first beat out, clean codeword | none | 3 cycles | make test (rs_dec_order) |
 | decoder, the same for a codeword that needs correction | none | 74 cycles | make test (rs_dec_order) |
-| tests | all pass | 87 passed, 2 known issues (top_reinit_errors, top_lane_shares_mix), on a clean clone | make test |
-| .ci/run on a clean clone, 8 cores, nothing else running | half an hour | about 42 minutes, measured in two parts (15 minutes to the end of make mutants, 27 for the top-level build and make test), not met | .ci/run |
-| line and branch coverage of the RTL, block | 90% | lines 1082 of 1082 (100%), branches 554 of 560 (98.9%) | make coverage |
+| tests | all pass | 91 passed, 0 failed, no known failures, on a clean clone | make test |
+| .ci/run on a clean clone, 8 cores, empty HOME | half an hour | 48 minutes in one run with a three-thread layout run beside it (about 15 minutes to the end of make mutants, 31 for the top-level build and make test, then formal and coverage), not met | .ci/run |
+| line and branch coverage of the RTL, block | 90% | lines 1084 of 1084 (100%), branches 554 of 560 (98.9%) | make coverage |
 | cover points and bins of the test plan | all hit | 290 of 290 | make coverage |
-| formal proofs | all pass | 7 of 7 pass, 6 unbounded (link_ctrl and spray_lane by pdr, reseq_window, reseq_data, spray_ingress and replay by k-induction) and rs_dec bounded at depth 28, 167 s in all | make formal |
+| formal proofs | all pass | 7 of 7 pass, 6 unbounded (link_ctrl and spray_lane by pdr, reseq_window, reseq_data, spray_ingress and replay by k-induction) and rs_dec bounded at depth 28, 160 s in all | make formal |
 | mutants of the FEC units | all killed or waived | 9 killed, 1 waived (M13, by reasoning) | make mutants |
 | mutants of the units tested at the top level, one schema build | all killed or waived | 18 killed, 2 proved equivalent by eqy (M26, M32), 1 known survivor (M21) | make mutants |
 | protocol models | no error | link: 1.69 M and 3.91 M states to depth 20 in two runs, replay pipeline: 895,004 states, full, in about 180 s | make model (run once, not in CI) |
@@ -188,20 +188,26 @@ and tap cells. syn/README.rst describes the flow, its reports and every run.
 
 | unit | cells | area um2 | unrouted nets | DRC | WC setup | WC hold | BC setup | BC hold | target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| gfl_link_ctrl | 1,145 | 149.5 | 0 | 0 | 1773.1 | 26.3 | 2020.5 | 37.1 | `make pnr-gfl_link_ctrl` |
-| gfl_rs_roots | 8,077 | 1,176.6 | 0 | 0 | 1637.0 | 43.1 | 1938.5 | 37.8 | `make pnr-gfl_rs_roots` |
-| gfl_rs_syndrome | 11,715 | 1,762.8 | 0 | 0 | 1324.8 | 53.6 | 1789.6 | 40.7 | `make pnr-gfl_rs_syndrome` |
+| gfl_link_ctrl | 1,145 | 149.5 | 0 | 0 | 1642.3 | 85.7 | 1959.2 | 38.2 | `make pnr-gfl_link_ctrl` |
+| gfl_rs_roots | 8,077 | 1,176.6 | 0 | 0 | 1502.5 | 100.7 | 1862.1 | 45.8 | `make pnr-gfl_rs_roots` |
+| gfl_rs_syndrome | 11,715 | 1,762.8 | 0 | 0 | 1210.6 | 105.0 | 1733.0 | 47.5 | `make pnr-gfl_rs_syndrome` |
+| gfl_rs_ribm | 24,937 | 3,188.0 | 0 | 0 | 1476.9 | 43.6 | 1860.9 | 28.8 | `make pnr-gfl_rs_ribm` |
 
-The three units pass: every net routed, no DRC violation and no negative
-slack at either corner. They were run one at a time with two threads, on the
-SDC's 50 ps minimum input delay. With a minimum input delay of 0, the first
-gfl_rs_roots run stopped in clock tree synthesis at the resizer's buffer
-limit, because every input path had to make up the whole clock insertion
-delay in hold buffers. The input's driving flop sits on the same clock tree
-in gfl_top, so the SDC now credits it with 50 ps, less than the 59 ps
-insertion delay of the smallest routed tree at the fast corner.
-gfl_rs_syndrome was laid out with the reset of its syndrome register (see
-Gate-level checks below).
+The four units pass: every net routed, no DRC violation and no negative
+slack at either corner. The SDC counts each input delay from the clock pin of
+a flop that the input reaches (set_input_delay -reference_pin), with a 20 ps
+minimum, because the driving flop in gfl_top hangs on the same balanced clock
+tree. Counted from the clock port, every input path has to make up the unit's
+whole insertion delay in hold buffers. With a minimum of 0 from the port,
+gfl_rs_roots stopped in clock tree synthesis at the resizer's buffer limit,
+and with 50 ps so did gfl_fec_enc, whose tree has 190 to 350 ps of insertion
+delay. The first three units were laid out while the SDC still had the 50 ps
+minimum from the port, and their routed databases were timed again with the
+present SDC for the table (`make pnr` runs both steps from a clean start).
+gfl_rs_ribm was laid out with the present SDC by the flow steps of its make
+target. Before clock tree synthesis a reference pin has no latency, so the
+synthesis figures above are the same under either form. gfl_rs_syndrome was
+laid out with the reset of its syndrome register (see Gate-level checks).
 
 The decoder is laid out by its sub-blocks, because gfl_rs_dec whole has
 81,272 cells. `make synth-<unit>` gives them as follows.
@@ -222,31 +228,18 @@ These units have no routed layout, and each is a listed miss:
   finished in the time it had.
 - gfl_regs, after two attempts, with 1,277 violations left in the second
   detailed routing pass of the better one.
-- gfl_fec_enc (31,130 cells), after two attempts. The first, on the 50 ps
-  input delay, stopped in clock tree synthesis at the buffer limit after 6,768
-  hold buffers. Its clock tree has five levels and 190 to 350 ps of insertion
-  delay at the slow corner, so 50 ps from the clock port leaves most of it to
-  buffers. The second ran on a trial SDC that counts input delays from the
-  clock pin of a capturing flop (-reference_pin) with a 20 ps minimum. It
-  needed no hold buffers and had no global routing overflow, with 1183.9 ps of
-  setup and 27.9 ps of hold slack on estimated parasitics. Its first detailed
-  routing pass left 9,933 violations, and we stopped it 20% into the second,
-  with the router at 13.1 GB, to free the machine for the CI run.
-- gfl_rs_ribm (26,362 cells) ran once on the same trial SDC, got through clock
-  tree synthesis with one hold buffer and global routing without overflow
-  (1460.7 ps setup, 30.5 ps hold, estimated), and was still in detailed
-  routing when this round closed.
-
-The trial SDC is not in the repository. Adopting it changes the input timing
-of every unit and of the synthesis runs, so the three routed units would have
-to be timed again, and its search of each input's fanout has not been tried
-on the large units' synthesis timing. We expect it to be the way to lay out
-the units with deep clock trees.
+- gfl_fec_enc (31,130 cells), after two attempts. The first stopped in clock
+  tree synthesis at the buffer limit after 6,768 hold buffers. The second, on
+  the present SDC, needed no hold buffers and had no global routing overflow,
+  with 1183.9 ps of setup and 27.9 ps of hold slack on estimated parasitics.
+  Its first detailed routing pass left 9,933 violations, 4,185 of them M2
+  end-of-line keep-out, and we stopped it 20% into the second pass, with the
+  router at 13.1 GB, to free the machine for the CI run.
 
 gfl_rs_forney (37,935 cells), gfl_spray, gfl_rx_extract, gfl_replay,
 gfl_reseq and gfl_rs_dec whole are not laid out on this machine. The detailed
-router held 5.5 GB for the 11,715 cells of gfl_rs_syndrome and 13.1 GB for
-gfl_fec_enc, so units of 77,000 to 248,000 cells need more memory than the 23
+router held 5.5 GB for the 11,715 cells of gfl_rs_syndrome, 9.4 GB for
+gfl_rs_ribm and 13.1 GB for gfl_fec_enc, so units of 77,000 to 248,000 cells need more memory than the 23
 GB shared by every build here.
 
 ### Gate-level checks
@@ -291,7 +284,6 @@ checked which delays those arcs get at BC.
 - The decoder's formal proof is bounded (depth 28 at 5-beat codewords).
 - The replay buffer's proof leaves the NAK record scan open, so it covers no holdoff, ack timeout or record rule, and it checks a replay's data against the flit written for its number only while that number has been written once since the flush (Test plan, Formal proofs).
 - gfl_top at eight lanes is synthesized from unit netlists (`make synth-full`), so nothing is optimized across unit boundaries, and it is timed before placement only.
-- Layout: gfl_link_ctrl, gfl_rs_roots and gfl_rs_syndrome are routed and pass. gfl_align (three attempts, best 282 router violations), gfl_regs (two, best 1,277) and gfl_fec_enc (two, stopped at the hold buffer limit, then after one detailed routing pass with 9,933 violations on a trial SDC) are listed misses. gfl_rs_ribm was in detailed routing on the trial SDC when this round closed. gfl_rs_forney and the units above 40,000 cells are not laid out here (see Layout).
-- The SDC's 50 ps minimum input delay is counted from the clock port. Units with deep clock trees (gfl_fec_enc, 190 to 350 ps of insertion delay) need input delays counted from a capturing flop's clock instead, which the trial SDC does. It is not adopted yet, because the routed units would have to be timed again under it and its fanout search per input has not been run on the large units' synthesis timing.
+- Layout: gfl_link_ctrl, gfl_rs_roots, gfl_rs_syndrome and gfl_rs_ribm are routed and pass. gfl_align (three attempts, best 282 router violations), gfl_regs (two, best 1,277) and gfl_fec_enc (two, best 9,933 after one detailed routing pass) are listed misses. gfl_rs_forney and the units above 40,000 cells are not laid out here (see Layout). The first three routed units were laid out under the SDC's earlier 50 ps minimum input delay from the clock port and timed again under the present SDC, so their hold buffers were placed for the earlier constraint.
 - `make gls-top` has only gfl_link_ctrl, gfl_regs and gfl_align as gates. A build with the decoder's sub-blocks added did not fit beside the layout runs, and gfl_fec_enc cannot be swapped (one netlist per LANE_ID). Its two flop cell models are our own (syn/models/asap7_flops.v), because the platform's UDP flops race the RTL in Verilator.
 - The gfl_rs_dec synthesis row and the decoders of the eight-lane gfl_top row predate the reset of the syndrome register.
