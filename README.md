@@ -141,8 +141,9 @@ figures as before. The rows of gfl_reseq, gfl_fec_enc, gfl_regs and gfl_align
 were not rerun, because their RTL has not changed since they were measured.
 The gfl_rs_dec row and the decoders of the eight-lane row predate the reset
 of the syndrome register (Layout, Gate-level checks), which adds about 400
-cells per decoder. Since then the SDC has gained a minimum input delay of 50 ps, which
-constrains hold only and leaves these setup figures as they were.
+cells per decoder. Since then the SDC has come to count input delays from a
+capturing flop's clock (Layout). Before clock tree synthesis that clock has no
+latency, so these figures are the same under it.
 
 Every unit meets the clock. The sprayer lost about 230 ps of slack to the new
 rules and is now the tightest unit at 787.6 ps. Its worst path runs through 29
