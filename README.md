@@ -250,7 +250,7 @@ models: the reset testbench of the routed netlist of every unit in PNR_UNITS,
 the same testbenches on the synthesized netlists of gfl_align and gfl_regs
 (which have no routed layout), and the RAM wrapper check on both wrapper
 views. Each testbench runs on the RTL first. The last run (seed 1) passed all
-12 checks. The synthesized gfl_rs_syndrome netlist used to leave one syndrome
+14 checks. The synthesized gfl_rs_syndrome netlist used to leave one syndrome
 bit unknown for the whole first codeword, where the RTL gave known values.
 The cause was X pessimism of the cell models (synthesis had built that bit's
 next value from the flop output twice, in two terms that cancel in logic), so
