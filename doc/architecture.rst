@@ -200,8 +200,13 @@ per cycle. gfl_replay applies the ack rule to port 0 and then to port 1, so it
 takes the newest valid ack of the cycle whichever port holds it.
 ex_nak_rx_valid pulses for every good received NAK flit with its base and
 bitmap, and gfl_replay takes it with no ready.
-ex_far_locked and ex_far_healthy hold the masks of the last good STATUS, which
-are indexed by our TX lane number, and are zero after a flush.
+ex_far_locked and ex_far_healthy hold the masks of the last STATUS taken,
+which are indexed by our TX lane number, and are zero after a flush.
+gfl_rx_check keeps the number of that STATUS with a valid bit, both cleared by
+a flush, and takes a STATUS only when its epoch equals lc_peer_epoch with
+lc_peer_epoch_valid set and its number is equal to or less than 32768 ahead of
+the kept one. The comparison is a 16-bit subtraction beside the CRC check, so
+it adds one AND to the take path.
 ex_local_locked and ex_local_healthy are our RX masks indexed by the far TX
 lane ID received in each lane field, for our outgoing STATUS.
 
@@ -267,12 +272,17 @@ with lc_peer_epoch_valid is the stored peer epoch. lc_init_send pulses for one
 cycle to queue one INIT on every running lane, with lc_epoch,
 lc_init_echo_valid, lc_init_echo_epoch and lc_init_sender_up sampled at the
 pulse. lc_status_send pulses only in UP, to queue one STATUS on every running
-lane with ex_local_locked and ex_local_healthy sampled at the pulse. The header
+lane with lc_status_num, ex_local_locked and ex_local_healthy sampled at the
+pulse. It pulses every STATUS_PERIOD cycles and whenever either local mask
+changes. lc_status_num counts the STATUS flits of the session from 0 and
+restarts at every flush and at the step to UP. The header
 epoch of every NULL and control flit is lc_epoch at the slot stage, which
 equals the sampled one because a flush empties the lane queues.
 
-In INIT, a slot stage that finds its lane queue empty forms an INIT in place
-of the NULL. gfl_spray_ctrl builds its body and CRC from lc_epoch,
+Out of UP, in DOWN as well as in INIT, a slot stage that finds its lane queue
+empty forms an INIT in place of the NULL. In DOWN its echo is invalid, so the
+peer never takes a flit of a DOWN side as current, whatever epoch four quick
+re-initializations leave. gfl_spray_ctrl builds its body and CRC from lc_epoch,
 lc_init_echo_valid and lc_init_echo_epoch as they stand, with sender-is-UP 0,
 and the slot stage stamps G, the ack and the epoch into it like any control
 flit. The fields are not the sampled ones of the last lc_init_send, which

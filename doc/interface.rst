@@ -301,6 +301,10 @@ Payload bit p is flit bit p + 32. Payload bits not listed are sent 0.
    * - STATUS
      - [15:8]
      - healthy mask, indexed the same way
+   * - STATUS
+     - [31:16]
+     - STATUS number, 0 for the first STATUS after the sender entered UP and
+       one more for each later one, mod 65536
    * - INIT
      - [1:0]
      - sender's epoch, equal to the header epoch
@@ -465,8 +469,8 @@ waiting for the lane moves to another lane, and INIT and STATUS waiting for it
 are dropped.
 
 Each running lane has a queue of two flits. A slot takes the head of the
-queue. When the queue is empty, the slot is an INIT while the link is in INIT
-and a NULL while it is UP or DOWN (see INIT and STATUS flits). Flits are
+queue. When the queue is empty, the slot is an INIT while the link is DOWN or
+in INIT and a NULL while it is UP (see INIT and STATUS flits). Flits are
 written into the queues as follows.
 
 * A lane takes at most one write per cycle, in this order of priority: NAK,
@@ -516,7 +520,7 @@ To add TX lane l:
 1. Set LANE_RATE bit l to the lane's rate and LANE_DATA_EN bit l to 1.
 2. Set LANE_TX_EN bit l to 1. The lane sends a marker and then NULL
    codewords.
-3. The far RX locks lane l (far LANE_LOCK bit, far IRQ bit 2) and reports it
+3. The far RX locks lane l (far LANE_LOCK bit, far LANE_IRQ_STATUS bit l) and reports it
    in its next STATUS, which it sends at once because its lock mask changed.
 4. FAR_LANES bit l sets at this end, and new DATA and replays are placed on
    lane l from the next cycle. LANE_TX_DATA of lane l starts to count.
@@ -597,11 +601,26 @@ An RX lane learns the far TX lane ID from the lane field of the first
 correctable codeword after lock. LANE_ID and the masks of our outgoing STATUS
 use it from then on while the lane stays locked.
 
-A lane is healthy while it is locked and neither the current window of
-HEALTH_WINDOW codewords nor the previous one has more than HEALTH_UNCORR
-uncorrectable codewords. The window counts survive a loss of lock, so a lane
-that dropped out through an uncorrectable run comes back unhealthy. A lane
-soft reset and rst_n clear them.
+Lane health is judged per RX lane over windows of HEALTH_WINDOW decoded
+codewords, uncorrectable ones included. A window is bad once its corrected
+symbols (as counted in LANE_CNT_CORRECTED) exceed HEALTH_CORR or its
+uncorrectable codewords exceed HEALTH_UNCORR, and clean when it ends without
+either. A lane is healthy while it is locked and its health bit is set:
+
+* the bit clears at the codeword that makes the current window bad, and when
+  the lane loses lock by the receive rules,
+* it sets again at the end of the HEALTH_CLEAN-th clean window in a row while
+  the lane is locked.
+
+A bad window restarts the run of clean windows from zero, and so does a loss
+of lock, which also restarts the window, so a lane that relocks counts
+HEALTH_CLEAN clean windows before it is healthy again. rst_n and a lane soft
+reset restart the window and set the bit, so a lane is healthy from its first
+lock after them. When a window ends in the codeword that makes it bad, it
+counts as bad. LOCAL_LANES and the healthy mask of the next STATUS follow the
+bit within a few cycles of the codeword's decode.
+
+Registers changed by APB during a window apply from the next codeword.
 
 APB
 ---
@@ -630,7 +649,7 @@ it. A link soft reset or a lane soft reset does not affect APB.
 
 pslverr is raised only in an access cycle. It flags an access to an unmapped
 offset, where a read returns 0, and a write to ID or to a status register,
-which has no effect. Writes to counters and to IRQ_STATUS are not errors.
+which has no effect. Writes to counters, IRQ_STATUS and LANE_IRQ_STATUS are not errors.
 Unused bits read 0 and ignore writes. With NUM_LANES below 8, the register bits
 of the missing lanes read 0 and their lane counters are unmapped.
 
@@ -642,8 +661,8 @@ which read back as written and act as shown:
 
 * WINDOW below 2 acts as 2 and above 1024 as 1024,
 * MARKER_IVL 0 acts as 1,
-* 0 in LOCK_GOOD, LOSS_BAD, LOSS_UNCORR, NOBEAT_TIMEOUT, NAK_PERIOD or
-  HEALTH_WINDOW acts as 1.
+* 0 in LOCK_GOOD, LOSS_BAD, LOSS_UNCORR, NOBEAT_TIMEOUT, NAK_PERIOD,
+  HEALTH_WINDOW or HEALTH_CLEAN acts as 1.
 
 Registers are reset by rst_n only.
 
@@ -663,9 +682,9 @@ Control and configuration
    * - 0x000
      - ID
      - RO
-     - 0x47460200
+     - 0x47460300
      -
-     - identification, release 2.0
+     - identification, release 3.0
    * - 0x004
      - LINK_CTRL
      - RW
@@ -787,6 +806,18 @@ Control and configuration
      - 2
      - 0 to 255
      - uncorrectable codewords allowed per health window, [7:0]
+   * - 0x054
+     - HEALTH_CORR
+     - RW
+     - 2048
+     - 0 to 65535
+     - corrected symbols allowed per health window, [15:0]
+   * - 0x058
+     - HEALTH_CLEAN
+     - RW
+     - 2
+     - 1 to 15
+     - clean windows in a row before a lane is healthy again, [3:0]
 
 Status
 ~~~~~~
@@ -811,12 +842,13 @@ Status
    * - 0x088
      - FAR_LANES
      - RO
-     - [7:0] far locked, [15:8] far healthy, from the last good STATUS, by
-       our TX lane number, 0 after rst_n and every re-initialization
+     - [7:0] far locked, [15:8] far healthy, from the last STATUS taken
+       (INIT and STATUS flits), by our TX lane number, 0 after rst_n and
+       every re-initialization
    * - 0x08C
      - LOCAL_LANES
      - RO
-     - [7:0] bit l set while RX lane l is healthy
+     - [7:0] bit l set while RX lane l is healthy (Lane ID and health)
    * - 0x090
      - LANE_ID
      - RO
@@ -839,38 +871,79 @@ Interrupts
      - IRQ_STATUS
      - W1C
      - 0
-     - [3:0] event bits, writing 1 clears a bit
+     - [7:0] causes below, writing 1 clears a bit, except bit 2
    * - 0x0C4
      - IRQ_ENABLE
      - RW
      - 0
-     - [3:0] enable per event bit
+     - [7:0] enable per cause
+   * - 0x0C8
+     - LANE_IRQ_STATUS
+     - W1C
+     - 0
+     - bit l: RX lane l gained lock, bit 8+l: lost lock, bit 16+l: its health
+       bit changed, writing 1 clears a bit
+   * - 0x0CC
+     - LANE_IRQ_ENABLE
+     - RW
+     - 0xFFFFFF
+     - [23:0] enable per bit of LANE_IRQ_STATUS
 
 .. list-table::
    :header-rows: 1
-   :widths: 8 92
+   :widths: 8 14 78
 
    * - Bit
-     - Event
+     - Cause
+     - Set in the cycle after
    * - 0
-     - the link went UP
+     - LINK_UP
+     - the link enters UP
    * - 1
-     - the link left UP
+     - LINK_DOWN
+     - the link leaves UP, for any reason
    * - 2
-     - any bit of LANE_LOCK changed, for any reason
+     - LANE
+     - read-only, 1 while any bit of LANE_IRQ_STATUS & LANE_IRQ_ENABLE is 1
    * - 3
-     - protocol error, a resequencer window error (CNT_SEQ_ERR) or a peer ack
-       past N-1 (CNT_ACK_ERR)
+     - PROTOCOL
+     - a resequencer window error (CNT_SEQ_ERR) or a peer ack past N-1
+       (CNT_ACK_ERR) is counted
+   * - 4
+     - ACK_TIMEOUT
+     - CNT_ACK_TIMEOUT increments
+   * - 5
+     - NAK_DROP
+     - CNT_NAK_DROP increments
+   * - 6
+     - CRC_ERR
+     - CNT_CRC_ERR increments
+   * - 7
+     - UNCORR
+     - any LANE_CNT_UNCORR increments
+
+A LANE_IRQ_STATUS bit is set when the LANE_LOCK or LOCAL_LANES bit of its lane
+rises or falls for any reason, a lane soft reset included. A loss of lock of a
+healthy lane sets both its lost-lock and health bits. A cause sets its bit
+whether or not it is enabled, so software can poll with irq masked.
 
 irq is driven from a register and equals the OR of IRQ_STATUS & IRQ_ENABLE as
-they read in the same cycle. It is low while rst_n is asserted.
+they read in the same cycle, bit 2 included. It is low while rst_n is
+asserted.
+
+IRQ_STATUS, LANE_IRQ_STATUS and the enables are cleared by rst_n only. Link
+and lane soft resets leave them in place and raise the causes their effects
+produce, such as LINK_DOWN or a lost lock.
+
+To find the lanes behind bit 2, software reads LANE_IRQ_STATUS and writes back
+the bits it has handled. Bit 2 then clears by itself.
 
 Counters
 ~~~~~~~~
 
 Counters are 32 bits, read-only except that a write of any value clears them,
-and wrap. They count in every link state and are not cleared by a link or lane
-soft reset. Counters of received flits count good flits unless the row says
+and wrap from 2^32-1 to 0 without an interrupt. They count in every link state
+and are not cleared by a link or lane soft reset. Counters of received flits count good flits unless the row says
 otherwise.
 
 .. list-table::
@@ -989,7 +1062,8 @@ soft reset from the cycle after LINK_CTRL bit 0 rises until two cycles after it
 falls, and the side then enters INIT. CNT_REINIT counts every
 re-initialization, link soft resets included. rst_n is not a re-initialization.
 
-While DOWN, every slot carries a NULL with mark 4095 and ack 4095.
+While DOWN, every slot carries an INIT with the new epoch, echo valid 0,
+sender-is-UP 0, mark 4095 and ack 4095.
 
 INIT and STATUS flits
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1006,11 +1080,14 @@ sender-is-UP 1. The echo fields of every INIT carry the stored peer epoch and
 its valid bit.
 
 A side sends STATUS only while UP: on every running lane on entering UP, every
-STATUS_PERIOD cycles and whenever its local lock mask changes. It sends none
-while DOWN or in INIT.
+STATUS_PERIOD cycles and whenever its local lock or healthy mask changes. It
+sends none while DOWN or in INIT. Each STATUS carries a 16-bit number, 0 for
+the first after entering UP and one more for each later STATUS. The copies of
+one STATUS on different lanes carry the same number and masks, and a copy
+still waiting in a lane queue when the next STATUS is due is replaced by it.
 
 A side that is not UP therefore sends no flit from which its peer takes a mark
-or an ack, only INIT in INIT and NULL while DOWN. Its G and its delivered ack
+or an ack, only INIT. Its G and its delivered ack
 are the flushed 4095, and after rst_n its epoch is 0, which can be the epoch
 its UP peer still holds for it. Its NULL and STATUS flits would then be taken
 as current, and mark 4095 would pass every number of the peer's window from
@@ -1021,11 +1098,22 @@ marks the far side sent while UP. A number the far side never sent is never
 counted in CNT_LOST or NAKed. The peer re-initializes on the first INIT it
 takes after its UP guard, because that INIT has no valid echo.
 
-The NULL flits of a DOWN side carry the new epoch, which the UP peer drops as
-stale. Every re-initialization is followed by INIT in every empty slot, and
-the peer re-initializes on those once its UP guard has ended, so the epoch of
-a DOWN side can equal the stored one only after four link soft resets of that
-side within one UP guard of the peer. That case is not covered.
+A DOWN side sends INIT rather than NULL, for the same reason. A NULL from a
+DOWN side carries mark 4095 and the new epoch, and after four quick link soft
+resets the new epoch can equal the one its UP peer stored. An INIT from a DOWN
+side never moves a mark or carries an ack, and it has no valid echo, so the
+peer ignores it during its UP guard and re-initializes on the first one it
+takes after the guard. Any number of re-initializations in a row therefore
+leave no flit that the peer takes as current, whatever the epoch comes round
+to.
+
+A STATUS is taken, and updates FAR_LANES, only when its number is equal to or
+up to 32767 ahead of the last STATUS taken since the last flush, mod 65536,
+or when none has been taken since then. An older copy that arrives late on a
+slower lane is dropped without a count, so FAR_LANES never goes back to an
+older STATUS. The numbers restart at 0 only in a new session of the sender,
+which this side sees only after its own flush (Guards), so the comparison
+never spans two sessions.
 
 Both ends reset by rst_n, or both re-initialized, hold no UP state that could
 take a flushed mark. A link soft reset of one end moves its epoch, so its
@@ -1086,11 +1174,12 @@ state. INIT never moves a mark and carries no ack.
      - dropped, counted in CNT_NOT_UP_DROP
    * - INIT
      - to the handshake, after the init guard
-     - updates FAR_LANES, no epoch check
+     - taken by the STATUS number rule when its epoch equals the stored peer
+       epoch and the valid bit is set, otherwise dropped without a count
      - dropped, counted in CNT_NOT_UP_DROP
    * - UP, flit epoch equal to the stored peer epoch
      - to the handshake
-     - updates FAR_LANES, moves the lane mark, carries an ack
+     - taken by the STATUS number rule, moves the lane mark, carries an ack
      - DATA goes to the resequencer and NAK to the replay buffer. NULL, NAK
        and a first transmission of DATA move the lane mark, and all three
        types carry an ack. Codes 5 to 7 are dropped without a count.
@@ -1281,7 +1370,7 @@ A re-initialization flushes:
   with RAM reads in flight cancelled,
 * G, every P, the NAK request state, the lost set and the NAK timers,
 * the resequencer occupancy,
-* the far lane status (FAR_LANES),
+* the far lane status (FAR_LANES) and the last STATUS number taken,
 * the stored peer epoch with its valid bit, a pending INIT answer and both
   guard timers.
 
@@ -1362,7 +1451,8 @@ Requests that meet
    * - APB read of a counter or status bit that changes between the setup and
        access cycles
      - the value held in the setup cycle
-   * - W1C write to IRQ_STATUS in a cycle where the same event sets the bit
+   * - W1C write to IRQ_STATUS or LANE_IRQ_STATUS in a cycle where the same
+       cause sets the bit
      - the bit stays set
    * - LINK_CTRL set in a cycle where a handshake re-initialization starts
      - one re-initialization, the epoch increments once
@@ -1388,8 +1478,25 @@ Requests that meet
      - the newer one by the ack rule is taken, which is the same as applying
        them one after the other, and CNT_ACK_ERR counts at most one per cycle
    * - Two good STATUS flits in one cycle
-     - FAR_LANES takes the second in merge order (higher slot, then higher
-       lane)
+     - each is judged by the STATUS number rule against the last STATUS
+       taken before that cycle, and FAR_LANES takes the newer of those that
+       pass, the second in merge order (higher slot, then higher lane) when
+       their numbers are equal
+   * - LANE_IRQ_STATUS write clearing the last enabled lane bit while a lane
+       event sets another
+     - bit 2 of IRQ_STATUS stays 1
+   * - Lane loses lock in the cycle its health window ends
+     - the health bit clears and the window restarts without counting as
+       clean, and the lane's health-changed and lost-lock bits are each set
+       once
+   * - Lane soft reset in the cycle its health window ends or its health bit
+       would change
+     - the reset wins: the window restarts, the health bit is set, and the
+       lane is unhealthy only because it is unlocked
+   * - Codeword that makes a window bad in the cycle the window ends
+     - the window counts as bad and the run of clean windows restarts
+   * - Counter increment in the cycle it wraps from 2^32-1
+     - reads 0 next, no interrupt
    * - Two good INIT flits in one cycle
      - the handshake takes the first in merge order (lower slot, then lower
        lane), and the other is dropped without a count

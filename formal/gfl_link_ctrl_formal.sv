@@ -10,6 +10,7 @@ module gfl_link_ctrl_formal (
     input wire [3:0] cfg_init_guard,
     input wire al_any_locked,
     input wire [7:0] ex_local_locked,
+    input wire [7:0] ex_local_healthy,
     input wire ex_init_rx_valid,
     input wire [1:0] ex_init_rx_epoch,
     input wire ex_init_rx_echo_valid,
@@ -35,6 +36,7 @@ module gfl_link_ctrl_formal (
   wire [1:0] lc_init_echo_epoch;
   wire lc_init_sender_up;
   wire lc_status_send;
+  wire [GFL_STATUS_NUM_W-1:0] lc_status_num;
   wire lc_ev_link_up;
   wire lc_ev_link_down;
   wire lc_ev_reinit;
@@ -51,6 +53,7 @@ module gfl_link_ctrl_formal (
       .cfg_init_guard       (cfg_init_guard),
       .al_any_locked        (al_any_locked),
       .ex_local_locked      (ex_local_locked),
+      .ex_local_healthy     (ex_local_healthy),
       .ex_init_rx_valid     (ex_init_rx_valid),
       .ex_init_rx_epoch     (ex_init_rx_epoch),
       .ex_init_rx_echo_valid(ex_init_rx_echo_valid),
@@ -67,6 +70,7 @@ module gfl_link_ctrl_formal (
       .lc_init_echo_epoch   (lc_init_echo_epoch),
       .lc_init_sender_up    (lc_init_sender_up),
       .lc_status_send       (lc_status_send),
+      .lc_status_num        (lc_status_num),
       .lc_ev_link_up        (lc_ev_link_up),
       .lc_ev_link_down      (lc_ev_link_down),
       .lc_ev_reinit         (lc_ev_reinit),

@@ -10,6 +10,7 @@ module gfl_link_ctrl (
     cfg_init_guard,
     al_any_locked,
     ex_local_locked,
+    ex_local_healthy,
     ex_init_rx_valid,
     ex_init_rx_epoch,
     ex_init_rx_echo_valid,
@@ -27,6 +28,7 @@ module gfl_link_ctrl (
     lc_init_echo_epoch,
     lc_init_sender_up,
     lc_status_send,
+    lc_status_num,
     lc_ev_link_up,
     lc_ev_link_down,
     lc_ev_reinit
@@ -44,6 +46,7 @@ module gfl_link_ctrl (
   input wire [GFL_TIMER_W-1:0] cfg_init_guard;
   input wire al_any_locked;
   input wire [GFL_STATUS_MASK_W-1:0] ex_local_locked;
+  input wire [GFL_STATUS_MASK_W-1:0] ex_local_healthy;
   input wire ex_init_rx_valid;
   input wire [GFL_EPOCH_W-1:0] ex_init_rx_epoch;
   input wire ex_init_rx_echo_valid;
@@ -61,6 +64,7 @@ module gfl_link_ctrl (
   output wire [GFL_EPOCH_W-1:0] lc_init_echo_epoch;
   output wire lc_init_sender_up;
   output wire lc_status_send;
+  output wire [GFL_STATUS_NUM_W-1:0] lc_status_num;  // number of the STATUS sent with lc_status_send
   output wire lc_ev_link_up;
   output wire lc_ev_link_down;
   output wire lc_ev_reinit;
@@ -90,6 +94,9 @@ module gfl_link_ctrl (
   reg [GFL_TIMER_W-1:0] unlocked_timer_q;  // UP cycles with no lane locked
   reg answer_due_q;
   reg [GFL_STATUS_MASK_W-1:0] local_locked_q;
+  reg [GFL_STATUS_MASK_W-1:0] local_healthy_q;
+  reg [GFL_STATUS_NUM_W-1:0] status_next_q;  // number of the next STATUS of this session
+  reg [GFL_STATUS_NUM_W-1:0] status_num_q;
 
   // PULSES
   reg init_send_q;
@@ -137,8 +144,8 @@ module gfl_link_ctrl (
   // STATUS leaves only an UP side. Out of UP its mark and ack are the flushed
   // 4095, which a peer still UP with our old epoch would take as current.
   wire status_due = (status_timer_q >= cfg_status_period);
-  wire locked_changed = (ex_local_locked != local_locked_q);
-  wire status_send = !hold && in_up && (status_due || locked_changed);
+  wire masks_changed = (ex_local_locked != local_locked_q) || (ex_local_healthy != local_healthy_q);
+  wire status_send = !hold && in_up && (status_due || masks_changed);
 
   // STATE MACHINE
   always @(posedge clk or negedge rst_n) begin
@@ -204,10 +211,24 @@ module gfl_link_ctrl (
       init_send_q    <= 1'b0;
       status_send_q  <= 1'b0;
       local_locked_q <= {GFL_STATUS_MASK_W{1'b0}};
+      local_healthy_q <= {GFL_STATUS_MASK_W{1'b0}};
+      status_next_q  <= {GFL_STATUS_NUM_W{1'b0}};
+      status_num_q   <= {GFL_STATUS_NUM_W{1'b0}};
     end else begin
       init_send_q    <= init_send;
       status_send_q  <= status_send;
       local_locked_q <= ex_local_locked;
+      local_healthy_q <= ex_local_healthy;
+
+      // STATUS numbers restart with every session
+      if (reinit || in_down || go_up) begin
+        status_next_q <= {GFL_STATUS_NUM_W{1'b0}};
+      end else if (status_send) begin
+        status_next_q <= status_next_q + 1'b1;
+      end
+      if (status_send) begin
+        status_num_q <= status_next_q;
+      end
       answer_due_q   <= in_up && !hold && answer_wanted && !init_send;
 
       if (reinit || in_down) begin
@@ -280,6 +301,7 @@ module gfl_link_ctrl (
   assign lc_init_echo_epoch  = peer_epoch_q;
   assign lc_init_sender_up   = link_up_q;
   assign lc_status_send      = status_send_q;
+  assign lc_status_num       = status_num_q;
   assign lc_ev_link_up       = ev_link_up_q;
   assign lc_ev_link_down     = ev_link_down_q;
   assign lc_ev_reinit        = ev_reinit_q;

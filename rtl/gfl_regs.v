@@ -426,8 +426,12 @@ module gfl_regs #(
   // A new event wins over a W1C clear of the same bit in the same cycle.
   assign irq_event[GFL_IRQ_LINK_UP] = ev_link_up;
   assign irq_event[GFL_IRQ_LINK_DOWN] = ev_link_down;
-  assign irq_event[GFL_IRQ_LANE_LOCK] = (sts_lane_locked != lane_locked_q);
+  assign irq_event[GFL_IRQ_LANE] = (sts_lane_locked != lane_locked_q);
   assign irq_event[GFL_IRQ_PROTOCOL] = ev_ack_err || (|ev_seq_err);
+  assign irq_event[GFL_IRQ_ACK_TIMEOUT] = ev_ack_timeout;
+  assign irq_event[GFL_IRQ_NAK_DROP] = ev_nak_drop;
+  assign irq_event[GFL_IRQ_CRC_ERR] = |ev_crc_err;
+  assign irq_event[GFL_IRQ_UNCORR] = |ev_lane_uncorr;
 
   assign irq_clear = (apb_write && addr_word == GFL_REG_IRQ_STATUS) ?
       pwdata[GFL_IRQ_W-1:0] : {GFL_IRQ_W{1'b0}};

@@ -73,7 +73,6 @@ module gfl_rx_check (
 
   // LINK STATE
   wire link_ok = lc_link_up && lc_peer_epoch_valid && !lc_flush;
-  wire link_init = !lc_link_up && !lc_flush;
 
   // CRC AND FIELDS
   wire [PORTS-1:0] crc_ok;
@@ -129,8 +128,10 @@ module gfl_rx_check (
       assign take_nak[port] = current[port] && is_nak;
       assign take_init[port] = good[port] && is_init && !lc_flush;
 
-      // In INIT a STATUS is taken without an epoch check.
-      assign take_status[port] = good[port] && is_status && (link_init || current[port]);
+      // In INIT a STATUS is taken once the peer epoch is known, because the
+      // far side goes UP and sends STATUS before its answer reaches us.
+      assign take_status[port] = good[port] && is_status && !lc_flush && lc_peer_epoch_valid &&
+          (flit_epoch == lc_peer_epoch);
 
       assign crc_err[port] = s1_valid[port] && !crc_ok[port];
       assign stale[port] = good[port] && link_ok && !is_init && (flit_epoch != lc_peer_epoch);
@@ -248,25 +249,47 @@ module gfl_rx_check (
   end
 
   // FAR LANE STATUS
-  // Of two STATUS flits in one cycle the second port is kept.
+  // A STATUS passes when its number is equal to or less than half the number
+  // space ahead of the last one taken, so a copy overtaken on a faster lane
+  // never turns the masks back. Of two that pass, the newer is kept, and the
+  // second port when both carry one number.
+  localparam integer NUM_W = GFL_STATUS_NUM_W;
+
   reg [GFL_STATUS_MASK_W-1:0] far_locked_q;
   reg [GFL_STATUS_MASK_W-1:0] far_healthy_q;
+  reg [NUM_W-1:0] status_num_q;
+  reg status_num_valid_q;
+
+  wire [NUM_W-1:0] num_first = payload_first[GFL_STATUS_NUM_LSB+:NUM_W];
+  wire [NUM_W-1:0] num_second = payload_second[GFL_STATUS_NUM_LSB+:NUM_W];
+  wire [NUM_W-1:0] ahead_first = num_first - status_num_q;
+  wire [NUM_W-1:0] ahead_second = num_second - status_num_q;
+  wire [NUM_W-1:0] second_ahead_first = num_second - num_first;
+  wire pass_first = take_status[0] && (!status_num_valid_q || !ahead_first[NUM_W-1]);
+  wire pass_second = take_status[1] && (!status_num_valid_q || !ahead_second[NUM_W-1]);
+  wire keep_second = pass_second && (!pass_first || !second_ahead_first[NUM_W-1]);
 
   localparam integer STATUS_FIELDS_W = GFL_STATUS_HEALTHY_LSB + GFL_STATUS_MASK_W;
 
-  wire [STATUS_FIELDS_W-1:0] status_fields = take_status[1] ?
+  wire [STATUS_FIELDS_W-1:0] status_fields = keep_second ?
       payload_second[STATUS_FIELDS_W-1:0] : payload_first[STATUS_FIELDS_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      far_locked_q  <= {GFL_STATUS_MASK_W{1'b0}};
-      far_healthy_q <= {GFL_STATUS_MASK_W{1'b0}};
+      far_locked_q       <= {GFL_STATUS_MASK_W{1'b0}};
+      far_healthy_q      <= {GFL_STATUS_MASK_W{1'b0}};
+      status_num_q       <= {NUM_W{1'b0}};
+      status_num_valid_q <= 1'b0;
     end else if (lc_flush) begin
-      far_locked_q  <= {GFL_STATUS_MASK_W{1'b0}};
-      far_healthy_q <= {GFL_STATUS_MASK_W{1'b0}};
-    end else if (|take_status) begin
-      far_locked_q  <= status_fields[GFL_STATUS_LOCKED_LSB+:GFL_STATUS_MASK_W];
-      far_healthy_q <= status_fields[GFL_STATUS_HEALTHY_LSB+:GFL_STATUS_MASK_W];
+      far_locked_q       <= {GFL_STATUS_MASK_W{1'b0}};
+      far_healthy_q      <= {GFL_STATUS_MASK_W{1'b0}};
+      status_num_q       <= {NUM_W{1'b0}};
+      status_num_valid_q <= 1'b0;
+    end else if (pass_first || pass_second) begin
+      far_locked_q       <= status_fields[GFL_STATUS_LOCKED_LSB+:GFL_STATUS_MASK_W];
+      far_healthy_q      <= status_fields[GFL_STATUS_HEALTHY_LSB+:GFL_STATUS_MASK_W];
+      status_num_q       <= keep_second ? num_second : num_first;
+      status_num_valid_q <= 1'b1;
     end
   end
 

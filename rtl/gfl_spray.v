@@ -40,6 +40,7 @@ module gfl_spray #(
     ex_nak_req_base,
     ex_nak_req_map,
     lc_status_send,
+    lc_status_num,
     ex_local_locked,
     ex_local_healthy,
     lc_init_send,
@@ -92,6 +93,7 @@ module gfl_spray #(
   input wire [GFL_SEQ_W-1:0] ex_nak_req_base;
   input wire [GFL_NAK_MAP_W-1:0] ex_nak_req_map;
   input wire lc_status_send;
+  input wire [GFL_STATUS_NUM_W-1:0] lc_status_num;
   input wire [GFL_STATUS_MASK_W-1:0] ex_local_locked;
   input wire [GFL_STATUS_MASK_W-1:0] ex_local_healthy;
   input wire lc_init_send;
@@ -221,6 +223,7 @@ module gfl_spray #(
       .lc_init_echo_epoch (lc_init_echo_epoch),
       .lc_init_sender_up  (lc_init_sender_up),
       .lc_status_send     (lc_status_send),
+      .lc_status_num      (lc_status_num),
       .ex_local_locked    (ex_local_locked),
       .ex_local_healthy   (ex_local_healthy),
       .ex_nak_req_valid   (ex_nak_req_valid),

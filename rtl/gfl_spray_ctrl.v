@@ -12,6 +12,7 @@ module gfl_spray_ctrl #(
     lc_init_echo_epoch,
     lc_init_sender_up,
     lc_status_send,
+    lc_status_num,
     ex_local_locked,
     ex_local_healthy,
     ex_nak_req_valid,
@@ -45,7 +46,8 @@ module gfl_spray_ctrl #(
   localparam integer QUEUE_COUNT_W = 2;
   localparam [QUEUE_COUNT_W-1:0] QUEUE_DEPTH = 2;
   localparam integer INIT_FIELDS_W = 6;
-  localparam integer STATUS_FIELDS_W = 2 * GFL_STATUS_MASK_W;
+  localparam integer STATUS_FIELDS_W = GFL_STATUS_NUM_LSB + GFL_STATUS_NUM_W;
+  localparam integer STATUS_GAP_W = GFL_STATUS_NUM_LSB - 2 * GFL_STATUS_MASK_W;
 
   input wire clk;
   input wire rst_n;
@@ -57,6 +59,7 @@ module gfl_spray_ctrl #(
   input wire [GFL_EPOCH_W-1:0] lc_init_echo_epoch;
   input wire lc_init_sender_up;
   input wire lc_status_send;
+  input wire [GFL_STATUS_NUM_W-1:0] lc_status_num;
   input wire [GFL_STATUS_MASK_W-1:0] ex_local_locked;
   input wire [GFL_STATUS_MASK_W-1:0] ex_local_healthy;
   input wire ex_nak_req_valid;
@@ -200,7 +203,7 @@ module gfl_spray_ctrl #(
       init_fields_q <= {lc_init_sender_up, lc_init_echo_epoch, lc_init_echo_valid, lc_epoch};
     end
     if (status_pulse) begin
-      status_fields_q <= {ex_local_healthy, ex_local_locked};
+      status_fields_q <= {lc_status_num, {STATUS_GAP_W{1'b0}}, ex_local_healthy, ex_local_locked};
     end
   end
 
@@ -270,10 +273,11 @@ module gfl_spray_ctrl #(
   assign status_flit = {status_crc, status_payload, STATUS_HDR_HIGH, lane_mark};
 
   // EMPTY SLOTS
-  // In INIT an empty slot is an INIT with the fields of this cycle, never a
-  // NULL, whose flushed mark and ack a peer still UP with our epoch after
-  // rst_n would take as current. Fields sampled at an older pulse could
-  // carry the epoch of a session already flushed. UP and DOWN form NULLs.
+  // Out of UP an empty slot is an INIT with the fields of this cycle, never a
+  // NULL, whose flushed mark and ack a peer still UP with our epoch would take
+  // as current. After rst_n or four quick re-initializations the epoch can be
+  // the one the peer stored. Fields sampled at an older pulse could carry the
+  // epoch of a session already flushed.
   wire [INIT_FIELDS_W-1:0] fill_fields = {1'b0, lc_init_echo_epoch, lc_init_echo_valid, lc_epoch};
   wire [GFL_PAYLOAD_W-1:0] fill_payload = {{(GFL_PAYLOAD_W - INIT_FIELDS_W) {1'b0}}, fill_fields};
   wire [GFL_CRC_W-1:0] fill_crc;
@@ -283,7 +287,7 @@ module gfl_spray_ctrl #(
       .crc (fill_crc)
   );
 
-  assign fill_init = !lc_init_sender_up && !lc_flush;
+  assign fill_init = !lc_init_sender_up;
   assign fill_flit = {fill_crc, fill_payload, INIT_HDR_HIGH, SEQ_ZERO};
 
   // EVENTS

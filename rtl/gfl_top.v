@@ -104,6 +104,7 @@ module gfl_top #(
   wire [      GFL_EPOCH_W-1:0] lc_init_echo_epoch;
   wire                         lc_init_sender_up;
   wire                         lc_status_send;
+  wire [ GFL_STATUS_NUM_W-1:0] lc_status_num;
   wire                         lc_ev_link_up;
   wire                         lc_ev_link_down;
   wire                         lc_ev_reinit;
@@ -275,6 +276,7 @@ module gfl_top #(
       .cfg_init_guard       (cfg_init_guard),
       .al_any_locked        (|al_locked),
       .ex_local_locked      (ex_local_locked),
+      .ex_local_healthy     (ex_local_healthy),
       .ex_init_rx_valid     (ex_init_rx_valid),
       .ex_init_rx_epoch     (ex_init_rx_epoch),
       .ex_init_rx_echo_valid(ex_init_rx_echo_valid),
@@ -292,6 +294,7 @@ module gfl_top #(
       .lc_init_echo_epoch   (lc_init_echo_epoch),
       .lc_init_sender_up    (lc_init_sender_up),
       .lc_status_send       (lc_status_send),
+      .lc_status_num        (lc_status_num),
       .lc_ev_link_up        (lc_ev_link_up),
       .lc_ev_link_down      (lc_ev_link_down),
       .lc_ev_reinit         (lc_ev_reinit)
@@ -334,6 +337,7 @@ module gfl_top #(
       .ex_nak_req_base   (ex_nak_req_base),
       .ex_nak_req_map    (ex_nak_req_map),
       .lc_status_send    (lc_status_send),
+      .lc_status_num     (lc_status_num),
       .ex_local_locked   (ex_local_locked),
       .ex_local_healthy  (ex_local_healthy),
       .lc_init_send      (lc_init_send),

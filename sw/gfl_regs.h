@@ -5,7 +5,7 @@
 
 /* IDENTIFICATION */
 #define GFL_REG_ID 0x000u
-#define GFL_ID_VALUE 0x47460200u
+#define GFL_ID_VALUE 0x47460300u
 
 /* CONTROL */
 #define GFL_REG_LINK_CTRL 0x004u
@@ -28,6 +28,8 @@
 #define GFL_REG_INIT_GUARD 0x048u
 #define GFL_REG_HEALTH_WINDOW 0x04cu
 #define GFL_REG_HEALTH_UNCORR 0x050u
+#define GFL_REG_HEALTH_CORR 0x054u
+#define GFL_REG_HEALTH_CLEAN 0x058u
 
 /* STATUS */
 #define GFL_REG_LANE_LOCK 0x080u
@@ -39,6 +41,8 @@
 /* INTERRUPTS */
 #define GFL_REG_IRQ_STATUS 0x0c0u
 #define GFL_REG_IRQ_ENABLE 0x0c4u
+#define GFL_REG_LANE_IRQ_STATUS 0x0c8u
+#define GFL_REG_LANE_IRQ_ENABLE 0x0ccu
 
 /* LINK COUNTERS, a write of any value clears */
 #define GFL_REG_CNT_TX_FLITS 0x100u
@@ -90,6 +94,8 @@
 #define GFL_TIMER_MASK 0xfffffu
 #define GFL_HEALTH_WINDOW_MASK 0xfffu
 #define GFL_HEALTH_UNCORR_MASK 0xffu
+#define GFL_HEALTH_CORR_MASK 0xffffu
+#define GFL_HEALTH_CLEAN_MASK 0xfu
 
 #define GFL_LS_STATE_LSB 0u
 #define GFL_LS_EPOCH_LSB 4u
@@ -111,10 +117,20 @@
 
 #define GFL_IRQ_LINK_UP 0u
 #define GFL_IRQ_LINK_DOWN 1u
-#define GFL_IRQ_LANE_LOCK 2u
+#define GFL_IRQ_LANE 2u
 #define GFL_IRQ_PROTOCOL 3u
-#define GFL_IRQ_W 4u
-#define GFL_IRQ_ALL 0xfu
+#define GFL_IRQ_ACK_TIMEOUT 4u
+#define GFL_IRQ_NAK_DROP 5u
+#define GFL_IRQ_CRC_ERR 6u
+#define GFL_IRQ_UNCORR 7u
+#define GFL_IRQ_W 8u
+#define GFL_IRQ_ALL 0xffu
+
+/* LANE_IRQ_STATUS fields, bit lsb + l for RX lane l */
+#define GFL_LANE_IRQ_LOCK_GAINED_LSB 0u
+#define GFL_LANE_IRQ_LOCK_LOST_LSB 8u
+#define GFL_LANE_IRQ_HEALTH_LSB 16u
+#define GFL_LANE_IRQ_ALL 0xffffffu
 
 /* RESET VALUES */
 #define GFL_RST_LINK_CTRL 0x0u
@@ -137,6 +153,9 @@
 #define GFL_RST_INIT_GUARD 1024u
 #define GFL_RST_HEALTH_WINDOW 256u
 #define GFL_RST_HEALTH_UNCORR 2u
+#define GFL_RST_HEALTH_CORR 2048u
+#define GFL_RST_HEALTH_CLEAN 2u
+#define GFL_RST_LANE_IRQ_ENABLE 0xffffffu
 #define GFL_RST_IRQ_ENABLE 0x0u
 
 #endif

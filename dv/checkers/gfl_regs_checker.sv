@@ -71,7 +71,7 @@ module gfl_regs_checker (
   assert property (@(posedge clk) disable iff (!rst_n) irq_event[GFL_IRQ_LINK_DOWN] |=> irq_status_q[GFL_IRQ_LINK_DOWN])
   else $error("link-down event lost");
 
-  assert property (@(posedge clk) disable iff (!rst_n) irq_event[GFL_IRQ_LANE_LOCK] |=> irq_status_q[GFL_IRQ_LANE_LOCK])
+  assert property (@(posedge clk) disable iff (!rst_n) irq_event[GFL_IRQ_LANE] |=> irq_status_q[GFL_IRQ_LANE])
   else $error("lane lock event lost");
 
   assert property (@(posedge clk) disable iff (!rst_n) irq_event[GFL_IRQ_PROTOCOL] |=> irq_status_q[GFL_IRQ_PROTOCOL])

@@ -1270,8 +1270,8 @@ class gfl_top_tests;
     env.apb[0].expect_value(GFL_REG_LINK_STATUS, GFL_LINK_UP | (1 << GFL_LS_PEER_VALID_BIT), 32'h0000_0403,
                             "LINK_STATUS with the link up");
 
-    env.apb[0].expect_value(GFL_REG_IRQ_STATUS, (1 << GFL_IRQ_LINK_UP) | (1 << GFL_IRQ_LANE_LOCK),
-                            (1 << GFL_IRQ_LINK_UP) | (1 << GFL_IRQ_LANE_LOCK), "IRQ_STATUS after bring-up");
+    env.apb[0].expect_value(GFL_REG_IRQ_STATUS, (1 << GFL_IRQ_LINK_UP) | (1 << GFL_IRQ_LANE),
+                            (1 << GFL_IRQ_LINK_UP) | (1 << GFL_IRQ_LANE), "IRQ_STATUS after bring-up");
     expect_irq(0, 1'b0, "bring-up with every interrupt disabled");
     env.write(0, GFL_REG_IRQ_ENABLE, 1 << GFL_IRQ_LINK_UP);
     expect_irq(0, 1'b1, "enabling the link-up interrupt");

@@ -91,7 +91,7 @@ class gfl_cover_tests extends gfl_selective_tests;
     env.write(0, GFL_REG_IRQ_STATUS, 32'hf);
     env.write(0, GFL_REG_LANE_RST, 32'h04);
     env.clocks(50);
-    env.apb[0].expect_value(GFL_REG_IRQ_STATUS, 1 << GFL_IRQ_LANE_LOCK, 1 << GFL_IRQ_LANE_LOCK,
+    env.apb[0].expect_value(GFL_REG_IRQ_STATUS, 1 << GFL_IRQ_LANE, 1 << GFL_IRQ_LANE,
                             "IRQ_STATUS after a lane soft reset");
     env.write(0, GFL_REG_LANE_RST, 32'h00);
     wait_back_up();

@@ -49,6 +49,8 @@ localparam integer GFL_NAK_ALIGN = 32;
 localparam integer GFL_STATUS_LOCKED_LSB = 0;
 localparam integer GFL_STATUS_HEALTHY_LSB = 8;
 localparam integer GFL_STATUS_MASK_W = 8;
+localparam integer GFL_STATUS_NUM_LSB = 16;  // STATUS number, mod 65536
+localparam integer GFL_STATUS_NUM_W = 16;
 
 // INIT PAYLOAD (payload bit positions)
 localparam integer GFL_INIT_EPOCH_LSB = 0;

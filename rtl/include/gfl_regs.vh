@@ -5,7 +5,7 @@ localparam integer GFL_APB_DATA_W = 32;
 
 // IDENTIFICATION
 localparam [11:0] GFL_REG_ID = 12'h000;  // RO
-localparam [31:0] GFL_ID_VALUE = 32'h4746_0200;  // "GF", release 2.0
+localparam [31:0] GFL_ID_VALUE = 32'h4746_0300;  // "GF", release 3.0
 
 // CONTROL
 localparam [11:0] GFL_REG_LINK_CTRL = 12'h004;  // RW, bit 0 link soft reset
@@ -28,6 +28,8 @@ localparam [11:0] GFL_REG_LINKDOWN_TIMEOUT = 12'h044;  // RW, cycles
 localparam [11:0] GFL_REG_INIT_GUARD = 12'h048;  // RW, cycles
 localparam [11:0] GFL_REG_HEALTH_WINDOW = 12'h04c;  // RW, codewords
 localparam [11:0] GFL_REG_HEALTH_UNCORR = 12'h050;  // RW, uncorrectable codewords allowed per window
+localparam [11:0] GFL_REG_HEALTH_CORR = 12'h054;  // RW, corrected symbols allowed per window
+localparam [11:0] GFL_REG_HEALTH_CLEAN = 12'h058;  // RW, clean windows before healthy again
 
 // STATUS
 localparam [11:0] GFL_REG_LANE_LOCK = 12'h080;  // RO, [7:0] local RX lane locked
@@ -39,6 +41,8 @@ localparam [11:0] GFL_REG_LANE_ID = 12'h090;  // RO, 3 bits per RX lane, far TX 
 // INTERRUPTS
 localparam [11:0] GFL_REG_IRQ_STATUS = 12'h0c0;  // W1C
 localparam [11:0] GFL_REG_IRQ_ENABLE = 12'h0c4;  // RW
+localparam [11:0] GFL_REG_LANE_IRQ_STATUS = 12'h0c8;  // W1C, per RX lane causes
+localparam [11:0] GFL_REG_LANE_IRQ_ENABLE = 12'h0cc;  // RW
 
 // LINK COUNTERS (RO, a write of any value clears)
 localparam [11:0] GFL_REG_CNT_TX_FLITS = 12'h100;
@@ -87,9 +91,19 @@ localparam integer GFL_FAR_HEALTHY_LSB = 8;
 // IRQ BITS
 localparam integer GFL_IRQ_LINK_UP = 0;
 localparam integer GFL_IRQ_LINK_DOWN = 1;
-localparam integer GFL_IRQ_LANE_LOCK = 2;  // any lane gained or lost lock
+localparam integer GFL_IRQ_LANE = 2;  // read-only, any enabled LANE_IRQ_STATUS bit
 localparam integer GFL_IRQ_PROTOCOL = 3;  // sequence window or ack error
-localparam integer GFL_IRQ_W = 4;
+localparam integer GFL_IRQ_ACK_TIMEOUT = 4;
+localparam integer GFL_IRQ_NAK_DROP = 5;
+localparam integer GFL_IRQ_CRC_ERR = 6;
+localparam integer GFL_IRQ_UNCORR = 7;
+localparam integer GFL_IRQ_W = 8;
+
+// LANE_IRQ_STATUS FIELDS, bit lsb + l for RX lane l
+localparam integer GFL_LANE_IRQ_LOCK_GAINED_LSB = 0;
+localparam integer GFL_LANE_IRQ_LOCK_LOST_LSB = 8;
+localparam integer GFL_LANE_IRQ_HEALTH_LSB = 16;
+localparam integer GFL_LANE_IRQ_W = 24;
 
 // RESET VALUES
 localparam [7:0] GFL_RST_LANE_TX_EN = 8'hff;
@@ -110,3 +124,6 @@ localparam [19:0] GFL_RST_LINKDOWN_TIMEOUT = 20'd65536;
 localparam [19:0] GFL_RST_INIT_GUARD = 20'd1024;
 localparam [11:0] GFL_RST_HEALTH_WINDOW = 12'd256;
 localparam [7:0] GFL_RST_HEALTH_UNCORR = 8'd2;
+localparam [15:0] GFL_RST_HEALTH_CORR = 16'd2048;
+localparam [3:0] GFL_RST_HEALTH_CLEAN = 4'd2;
+localparam [23:0] GFL_RST_LANE_IRQ_ENABLE = 24'hff_ffff;

@@ -21,6 +21,7 @@ module tb_gls_link_ctrl;
   reg [GFL_TIMER_W-1:0] cfg_init_guard;
   reg al_any_locked;
   reg [GFL_STATUS_MASK_W-1:0] ex_local_locked;
+  reg [GFL_STATUS_MASK_W-1:0] ex_local_healthy;
   reg ex_init_rx_valid;
   reg [GFL_EPOCH_W-1:0] ex_init_rx_epoch;
   reg ex_init_rx_echo_valid;
@@ -40,6 +41,7 @@ module tb_gls_link_ctrl;
   wire [GFL_EPOCH_W-1:0] lc_init_echo_epoch;
   wire lc_init_sender_up;
   wire lc_status_send;
+  wire [GFL_STATUS_NUM_W-1:0] lc_status_num;
   wire lc_ev_link_up;
   wire lc_ev_link_down;
   wire lc_ev_reinit;
@@ -55,6 +57,7 @@ module tb_gls_link_ctrl;
       .cfg_init_guard       (cfg_init_guard),
       .al_any_locked        (al_any_locked),
       .ex_local_locked      (ex_local_locked),
+      .ex_local_healthy     (ex_local_healthy),
       .ex_init_rx_valid     (ex_init_rx_valid),
       .ex_init_rx_epoch     (ex_init_rx_epoch),
       .ex_init_rx_echo_valid(ex_init_rx_echo_valid),
@@ -72,13 +75,14 @@ module tb_gls_link_ctrl;
       .lc_init_echo_epoch   (lc_init_echo_epoch),
       .lc_init_sender_up    (lc_init_sender_up),
       .lc_status_send       (lc_status_send),
+      .lc_status_num        (lc_status_num),
       .lc_ev_link_up        (lc_ev_link_up),
       .lc_ev_link_down      (lc_ev_link_down),
       .lc_ev_reinit         (lc_ev_reinit)
   );
 
   // Every output of the unit, for the known-value check
-  wire [5+4*GFL_EPOCH_W+8-1:0] outputs_all = {
+  wire [5+4*GFL_EPOCH_W+8+GFL_STATUS_NUM_W-1:0] outputs_all = {
     lc_link_up,
     lc_link_state,
     lc_flush,
@@ -91,6 +95,7 @@ module tb_gls_link_ctrl;
     lc_init_echo_epoch,
     lc_init_sender_up,
     lc_status_send,
+    lc_status_num,
     lc_ev_link_up,
     lc_ev_link_down,
     lc_ev_reinit
@@ -139,6 +144,7 @@ module tb_gls_link_ctrl;
     cfg_init_guard = 20'd8;
     al_any_locked = 1'b0;
     ex_local_locked = {GFL_STATUS_MASK_W{1'b0}};
+    ex_local_healthy = {GFL_STATUS_MASK_W{1'b0}};
     ex_init_rx_valid = 1'b0;
     ex_init_rx_epoch = {GFL_EPOCH_W{1'b0}};
     ex_init_rx_echo_valid = 1'b0;
@@ -159,6 +165,7 @@ module tb_gls_link_ctrl;
       #0.2;
       al_any_locked = step > 20;
       ex_local_locked = step > 20 ? $random(seed) : {GFL_STATUS_MASK_W{1'b0}};
+      ex_local_healthy = step > 20 ? $random(seed) : {GFL_STATUS_MASK_W{1'b0}};
       ex_init_rx_valid = ({$random(seed)} % 4) == 0;
       ex_init_rx_epoch = $random(seed);
       ex_init_rx_echo_valid = $random(seed);
