@@ -269,8 +269,14 @@ Rules decided
 These are the rules the models settled. The Interface specification (Link
 protocol) takes them over with two differences. The RX does not know W, so
 rules 8 and 9 use 1024 in its place. The first release does not build the
-INIT in place of NULL of rule 2. The RTL now builds it, and sends STATUS
-only while UP for the same reason. Rules 16 to
+INIT in place of NULL of rule 2. The RTL now builds it, also in the DOWN
+cycles of a re-initialization, and sends STATUS only while UP for the same
+reason. The model has no DOWN state, and a DOWN side's INIT (new epoch, no
+valid echo, sender-is-UP 0) is the INIT the model's side sends first after its
+flush, so the model covers it. With NULLs in DOWN, a side whose epoch came
+round to the stored one after four link soft resets would have been the
+``INIT_INSTEAD_OF_NULL`` counterexample again, which the model's two resets
+per run cannot reach. Rules 16 to
 19 settle what the Interface specification (TX client, Replay) leaves open:
 which N the replay checks use, a new check for a read that waits, the N that
 the tready register sees and the order of a holdoff clear and set.
