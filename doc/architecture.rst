@@ -125,7 +125,8 @@ delivered ack, G, every P and the highest peer ack at 4095, every bitmap,
 timer, queue and pipeline stage empty. A unit accepts nothing from its
 neighbours while lc_flush is high, and a read already issued to a RAM is
 discarded. gfl_spray ignores lc_init_send and lc_status_send meanwhile, and a
-slot formed meanwhile is a NULL with mark 4095. The RX lane queues of
+slot formed meanwhile is an INIT with the new epoch, no valid echo and mark
+4095. The RX lane queues of
 gfl_rx_extract are not emptied, but every flit classified while lc_flush is
 high is dropped. The RX client beat held by the resequencer stays, as the
 interface specification describes.
@@ -204,8 +205,11 @@ ex_far_locked and ex_far_healthy hold the masks of the last STATUS taken,
 which are indexed by our TX lane number, and are zero after a flush.
 gfl_rx_check keeps the number of that STATUS with a valid bit, both cleared by
 a flush, and takes a STATUS only when its epoch equals lc_peer_epoch with
-lc_peer_epoch_valid set and its number is equal to or less than 32768 ahead of
-the kept one. The comparison is a 16-bit subtraction beside the CRC check, so
+lc_peer_epoch_valid set and its number is 0 to 32767 ahead of the kept one,
+mod 65536. It forgets the number at a flush, in the cycle lc_peer_epoch or
+lc_peer_epoch_valid changes, and while lc_lanes_idle is high, which
+gfl_link_ctrl raises once no RX lane has been locked for INIT_GUARD + 1
+cycles. The comparison is a 16-bit subtraction beside the CRC check, so
 it adds one AND to the take path.
 ex_local_locked and ex_local_healthy are our RX masks indexed by the far TX
 lane ID received in each lane field, for our outgoing STATUS.

@@ -522,8 +522,11 @@ To add TX lane l:
    codewords.
 3. The far RX locks lane l (far LANE_LOCK bit, far LANE_IRQ_STATUS bit l) and reports it
    in its next STATUS, which it sends at once because its lock mask changed.
-4. FAR_LANES bit l sets at this end, and new DATA and replays are placed on
-   lane l from the next cycle. LANE_TX_DATA of lane l starts to count.
+4. FAR_LANES bit l sets at this end, and new DATA is placed on lane l from
+   the next cycle. LANE_TX_DATA of lane l starts to count. Replays and NAKs
+   follow once the far healthy bit sets, which for a lane the far RX had
+   locked before takes HEALTH_CLEAN health windows of the far RX (Lane ID
+   and health).
 
 To remove TX lane l:
 
@@ -607,20 +610,28 @@ symbols (as counted in LANE_CNT_CORRECTED) exceed HEALTH_CORR or its
 uncorrectable codewords exceed HEALTH_UNCORR, and clean when it ends without
 either. A lane is healthy while it is locked and its health bit is set:
 
-* the bit clears at the codeword that makes the current window bad, and when
-  the lane loses lock by the receive rules,
+* the bit clears at the codeword that makes the current window bad, when the
+  lane loses lock and at a lane soft reset,
 * it sets again at the end of the HEALTH_CLEAN-th clean window in a row while
   the lane is locked.
 
-A bad window restarts the run of clean windows from zero, and so does a loss
-of lock, which also restarts the window, so a lane that relocks counts
-HEALTH_CLEAN clean windows before it is healthy again. rst_n and a lane soft
-reset restart the window and set the bit, so a lane is healthy from its first
-lock after them. When a window ends in the codeword that makes it bad, it
-counts as bad. LOCAL_LANES and the healthy mask of the next STATUS follow the
-bit within a few cycles of the codeword's decode.
+A bad window restarts the run of clean windows from zero. A loss of lock and
+a lane soft reset restart the window and the run, so a lane that relocks
+counts HEALTH_CLEAN clean windows before it is healthy again. rst_n restarts
+the window and sets the bit, so every lane is healthy from its first lock
+after rst_n. When a window ends in the codeword that makes it bad, it counts
+as bad.
 
-Registers changed by APB during a window apply from the next codeword.
+LOCAL_LANES changes in the cycle after the lane counters (LANE_CNT_CORRECTED,
+LANE_CNT_UNCORR, LANE_CNT_CODEWORDS) count the codeword that makes a window
+bad or ends the last clean window of the run, and in the cycle after LANE_LOCK
+falls. The healthy mask of the next STATUS follows it.
+
+The health registers are read at every codeword. A window whose count has
+already reached a new HEALTH_WINDOW ends at the next codeword, new limits are
+compared with the counts of the current window at the next codeword, and a
+run at or above a new HEALTH_CLEAN sets the bit at the end of the next clean
+window.
 
 APB
 ---
@@ -842,9 +853,9 @@ Status
    * - 0x088
      - FAR_LANES
      - RO
-     - [7:0] far locked, [15:8] far healthy, from the last STATUS taken
-       (INIT and STATUS flits), by our TX lane number, 0 after rst_n and
-       every re-initialization
+     - [7:0] far locked, [15:8] far healthy, from the last STATUS that
+       passed the STATUS number rule, by our TX lane number, 0 after rst_n
+       and every re-initialization
    * - 0x08C
      - LOCAL_LANES
      - RO
@@ -881,8 +892,8 @@ Interrupts
      - LANE_IRQ_STATUS
      - W1C
      - 0
-     - bit l: RX lane l gained lock, bit 8+l: lost lock, bit 16+l: its health
-       bit changed, writing 1 clears a bit
+     - bit l: RX lane l gained lock, bit 8+l: lost lock, bit 16+l: its
+       LOCAL_LANES bit rose or fell, writing 1 clears a bit
    * - 0x0CC
      - LANE_IRQ_ENABLE
      - RW
@@ -922,9 +933,9 @@ Interrupts
      - UNCORR
      - any LANE_CNT_UNCORR increments
 
-A LANE_IRQ_STATUS bit is set when the LANE_LOCK or LOCAL_LANES bit of its lane
-rises or falls for any reason, a lane soft reset included. A loss of lock of a
-healthy lane sets both its lost-lock and health bits. A cause sets its bit
+A LANE_IRQ_STATUS bit is set in the cycle after the LANE_LOCK or LOCAL_LANES
+bit of its lane rises or falls, for any reason, a lane soft reset included. A
+loss of lock of a healthy lane sets both its lost-lock and health bits. A cause sets its bit
 whether or not it is enabled, so software can poll with irq masked.
 
 irq is driven from a register and equals the OR of IRQ_STATUS & IRQ_ENABLE as
@@ -942,7 +953,8 @@ Counters
 ~~~~~~~~
 
 Counters are 32 bits, read-only except that a write of any value clears them,
-and wrap from 2^32-1 to 0 without an interrupt. They count in every link state
+and wrap from 2^32-1 to 0. The wrap itself raises no cause, and an increment
+that wraps raises the cause of its counter like any other. They count in every link state
 and are not cleared by a link or lane soft reset. Counters of received flits count good flits unless the row says
 otherwise.
 
@@ -1033,9 +1045,10 @@ LANE_TX_DATA, at 0x300 + 4l.
 Link protocol
 -------------
 
-The rules in this section were checked with the two Murphi models described
-in the Protocol models document, which also lists the counterexamples that
-shaped them.
+The handshake, loss and replay rules in this section were checked with the
+two Murphi models described in the Protocol models document, which also lists
+the counterexamples that shaped them. The STATUS number rule and the INIT of a
+DOWN side came later and are argued here, not modelled.
 
 Link states and epochs
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1083,8 +1096,10 @@ A side sends STATUS only while UP: on every running lane on entering UP, every
 STATUS_PERIOD cycles and whenever its local lock or healthy mask changes. It
 sends none while DOWN or in INIT. Each STATUS carries a 16-bit number, 0 for
 the first after entering UP and one more for each later STATUS. The copies of
-one STATUS on different lanes carry the same number and masks, and a copy
-still waiting in a lane queue when the next STATUS is due is replaced by it.
+one STATUS on different lanes carry the same number and masks. A copy still
+waiting to be written into a lane queue when the next STATUS is due is
+replaced by the next one, and copies already in a queue go out as they are,
+with the mark they took when written.
 
 A side that is not UP therefore sends no flit from which its peer takes a mark
 or an ack, only INIT. Its G and its delivered ack
@@ -1107,17 +1122,26 @@ takes after the guard. Any number of re-initializations in a row therefore
 leave no flit that the peer takes as current, whatever the epoch comes round
 to.
 
-A STATUS is taken, and updates FAR_LANES, only when its number is equal to or
-up to 32767 ahead of the last STATUS taken since the last flush, mod 65536,
-or when none has been taken since then. An older copy that arrives late on a
-slower lane is dropped without a count, so FAR_LANES never goes back to an
-older STATUS. The numbers restart at 0 only in a new session of the sender,
-which this side sees only after its own flush (Guards), so the comparison
-never spans two sessions.
+A good STATUS whose epoch equals the stored peer epoch, with the valid bit
+set, updates FAR_LANES only when its number is 0 to 32767 ahead of the last
+STATUS number kept, mod 65536, or when no number is kept (the STATUS number
+rule). It then keeps its number. An older copy that arrives late on a slower
+lane leaves FAR_LANES alone, so FAR_LANES never goes back to an older STATUS.
+Its mark and ack are taken as for any STATUS, because marks are in order on
+each lane.
+
+The kept number is forgotten at a flush, when the stored peer epoch is set to
+a new value (the valid bit rises or the epoch changes), and once no RX lane
+has been locked for INIT_GUARD + 1 cycles. The sender's numbers restart only
+in a new session, which starts with INIT flits of a new epoch, and a STATUS of
+the older session then fails the epoch check. A long loss of every lane would
+otherwise leave the kept number more than 32767 behind. A STATUS checked in
+the cycle the INIT that changes the stored peer epoch is taken, or in the
+next cycle, is judged against the old epoch and the number kept before.
 
 Both ends reset by rst_n, or both re-initialized, hold no UP state that could
-take a flushed mark. A link soft reset of one end moves its epoch, so its
-peer drops its flits as stale until it re-initializes on the new INIT.
+take a flushed mark. A link soft reset of one end moves its epoch, and its
+peer re-initializes on the first INIT it takes after its UP guard.
 
 Guards
 ~~~~~~
@@ -1174,12 +1198,14 @@ state. INIT never moves a mark and carries no ack.
      - dropped, counted in CNT_NOT_UP_DROP
    * - INIT
      - to the handshake, after the init guard
-     - taken by the STATUS number rule when its epoch equals the stored peer
-       epoch and the valid bit is set, otherwise dropped without a count
+     - updates FAR_LANES by the STATUS number rule when its epoch equals the
+       stored peer epoch and the valid bit is set, otherwise dropped without a
+       count
      - dropped, counted in CNT_NOT_UP_DROP
    * - UP, flit epoch equal to the stored peer epoch
      - to the handshake
-     - taken by the STATUS number rule, moves the lane mark, carries an ack
+     - updates FAR_LANES by the STATUS number rule, and moves the lane mark
+       and carries an ack whatever its number
      - DATA goes to the resequencer and NAK to the replay buffer. NULL, NAK
        and a first transmission of DATA move the lane mark, and all three
        types carry an ack. Codes 5 to 7 are dropped without a count.
@@ -1411,7 +1437,7 @@ No port accepts a transfer while the logic behind it is in reset.
      - unaffected
    * - pma_tx_data
      - zero on every lane
-     - lanes keep running and send NULL flits
+     - lanes keep running and send INIT in every empty slot
      - zero on lane l
    * - pma_rx_data, pma_rx_valid
      - ignored
@@ -1482,21 +1508,17 @@ Requests that meet
        taken before that cycle, and FAR_LANES takes the newer of those that
        pass, the second in merge order (higher slot, then higher lane) when
        their numbers are equal
-   * - LANE_IRQ_STATUS write clearing the last enabled lane bit while a lane
-       event sets another
-     - bit 2 of IRQ_STATUS stays 1
    * - Lane loses lock in the cycle its health window ends
-     - the health bit clears and the window restarts without counting as
-       clean, and the lane's health-changed and lost-lock bits are each set
-       once
+     - the window restarts without counting as clean, the lost-lock bit is
+       set, and the health-changed bit is set when the lane was healthy
    * - Lane soft reset in the cycle its health window ends or its health bit
        would change
-     - the reset wins: the window restarts, the health bit is set, and the
-       lane is unhealthy only because it is unlocked
+     - the reset wins: the window and the run restart and the health bit
+       clears
    * - Codeword that makes a window bad in the cycle the window ends
      - the window counts as bad and the run of clean windows restarts
    * - Counter increment in the cycle it wraps from 2^32-1
-     - reads 0 next, no interrupt
+     - reads 0 next, and raises its counter's cause like any increment
    * - Two good INIT flits in one cycle
      - the handshake takes the first in merge order (lower slot, then lower
        lane), and the other is dropped without a count

@@ -37,6 +37,7 @@ module gfl_link_ctrl_formal (
   wire lc_init_sender_up;
   wire lc_status_send;
   wire [GFL_STATUS_NUM_W-1:0] lc_status_num;
+  wire lc_lanes_idle;
   wire lc_ev_link_up;
   wire lc_ev_link_down;
   wire lc_ev_reinit;
@@ -71,6 +72,7 @@ module gfl_link_ctrl_formal (
       .lc_init_sender_up    (lc_init_sender_up),
       .lc_status_send       (lc_status_send),
       .lc_status_num        (lc_status_num),
+      .lc_lanes_idle        (lc_lanes_idle),
       .lc_ev_link_up        (lc_ev_link_up),
       .lc_ev_link_down      (lc_ev_link_down),
       .lc_ev_reinit         (lc_ev_reinit),

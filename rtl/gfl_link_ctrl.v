@@ -29,6 +29,7 @@ module gfl_link_ctrl (
     lc_init_sender_up,
     lc_status_send,
     lc_status_num,
+    lc_lanes_idle,
     lc_ev_link_up,
     lc_ev_link_down,
     lc_ev_reinit
@@ -65,6 +66,7 @@ module gfl_link_ctrl (
   output wire lc_init_sender_up;
   output wire lc_status_send;
   output wire [GFL_STATUS_NUM_W-1:0] lc_status_num;  // number of the STATUS sent with lc_status_send
+  output wire lc_lanes_idle;  // no RX lane locked for INIT_GUARD + 1 cycles
   output wire lc_ev_link_up;
   output wire lc_ev_link_down;
   output wire lc_ev_reinit;
@@ -92,6 +94,8 @@ module gfl_link_ctrl (
   reg [GFL_TIMER_W-1:0] rx_guard_timer_q;  // INIT cycles since the re-initialization
   reg rx_guard_done_q;
   reg [GFL_TIMER_W-1:0] unlocked_timer_q;  // UP cycles with no lane locked
+  reg [GFL_TIMER_W-1:0] idle_timer_q;  // cycles with no lane locked, in any state
+  reg lanes_idle_q;
   reg answer_due_q;
   reg [GFL_STATUS_MASK_W-1:0] local_locked_q;
   reg [GFL_STATUS_MASK_W-1:0] local_healthy_q;
@@ -257,6 +261,8 @@ module gfl_link_ctrl (
       rx_guard_timer_q <= {GFL_TIMER_W{1'b0}};
       rx_guard_done_q  <= 1'b0;
       unlocked_timer_q <= {GFL_TIMER_W{1'b0}};
+      idle_timer_q     <= {GFL_TIMER_W{1'b0}};
+      lanes_idle_q     <= 1'b0;
     end else begin
       if (!in_up || reinit) begin
         guard_timer_q <= {GFL_TIMER_W{1'b0}};
@@ -285,6 +291,17 @@ module gfl_link_ctrl (
       end else begin
         unlocked_timer_q <= unlocked_timer_q + 1'b1;
       end
+
+      // Once every lane has been down for a guard, no flit sent before can
+      // still arrive, so the receiver may forget the last STATUS number.
+      if (al_any_locked) begin
+        idle_timer_q <= {GFL_TIMER_W{1'b0}};
+        lanes_idle_q <= 1'b0;
+      end else if (idle_timer_q >= cfg_init_guard) begin
+        lanes_idle_q <= 1'b1;
+      end else begin
+        idle_timer_q <= idle_timer_q + 1'b1;
+      end
     end
   end
 
@@ -302,6 +319,7 @@ module gfl_link_ctrl (
   assign lc_init_sender_up   = link_up_q;
   assign lc_status_send      = status_send_q;
   assign lc_status_num       = status_num_q;
+  assign lc_lanes_idle       = lanes_idle_q;
   assign lc_ev_link_up       = ev_link_up_q;
   assign lc_ev_link_down     = ev_link_down_q;
   assign lc_ev_reinit        = ev_reinit_q;

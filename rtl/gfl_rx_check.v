@@ -6,6 +6,7 @@ module gfl_rx_check (
     lc_link_up,
     lc_peer_epoch,
     lc_peer_epoch_valid,
+    lc_lanes_idle,
     s1_valid,
     s1_flit,
     s1_lane,
@@ -44,6 +45,7 @@ module gfl_rx_check (
   input wire lc_link_up;
   input wire [GFL_EPOCH_W-1:0] lc_peer_epoch;
   input wire lc_peer_epoch_valid;
+  input wire lc_lanes_idle;
   input wire [PORTS-1:0] s1_valid;
   input wire [PORTS*GFL_FLIT_W-1:0] s1_flit;
   input wire [PORTS*GFL_LANE_W-1:0] s1_lane;
@@ -259,14 +261,21 @@ module gfl_rx_check (
   reg [GFL_STATUS_MASK_W-1:0] far_healthy_q;
   reg [NUM_W-1:0] status_num_q;
   reg status_num_valid_q;
+  reg [GFL_EPOCH_W-1:0] last_peer_epoch_q;
+  reg last_peer_valid_q;
+
+  // A new stored peer epoch starts a new numbering at the sender
+  wire peer_epoch_changed = lc_peer_epoch_valid &&
+      (!last_peer_valid_q || (last_peer_epoch_q != lc_peer_epoch));
+  wire num_kept = status_num_valid_q && !peer_epoch_changed && !lc_lanes_idle;
 
   wire [NUM_W-1:0] num_first = payload_first[GFL_STATUS_NUM_LSB+:NUM_W];
   wire [NUM_W-1:0] num_second = payload_second[GFL_STATUS_NUM_LSB+:NUM_W];
   wire [NUM_W-1:0] ahead_first = num_first - status_num_q;
   wire [NUM_W-1:0] ahead_second = num_second - status_num_q;
   wire [NUM_W-1:0] second_ahead_first = num_second - num_first;
-  wire pass_first = take_status[0] && (!status_num_valid_q || !ahead_first[NUM_W-1]);
-  wire pass_second = take_status[1] && (!status_num_valid_q || !ahead_second[NUM_W-1]);
+  wire pass_first = take_status[0] && (!num_kept || !ahead_first[NUM_W-1]);
+  wire pass_second = take_status[1] && (!num_kept || !ahead_second[NUM_W-1]);
   wire keep_second = pass_second && (!pass_first || !second_ahead_first[NUM_W-1]);
 
   localparam integer STATUS_FIELDS_W = GFL_STATUS_HEALTHY_LSB + GFL_STATUS_MASK_W;
@@ -290,6 +299,18 @@ module gfl_rx_check (
       far_healthy_q      <= status_fields[GFL_STATUS_HEALTHY_LSB+:GFL_STATUS_MASK_W];
       status_num_q       <= keep_second ? num_second : num_first;
       status_num_valid_q <= 1'b1;
+    end else if (!num_kept) begin
+      status_num_valid_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_peer_epoch_q <= {GFL_EPOCH_W{1'b0}};
+      last_peer_valid_q <= 1'b0;
+    end else begin
+      last_peer_epoch_q <= lc_peer_epoch;
+      last_peer_valid_q <= lc_peer_epoch_valid;
     end
   end
 

@@ -13,6 +13,7 @@ module gfl_rx_extract #(
     lc_link_up,
     lc_peer_epoch,
     lc_peer_epoch_valid,
+    lc_lanes_idle,
     cfg_lane_rst,
     cfg_nak_period,
     cfg_health_window,
@@ -66,6 +67,7 @@ module gfl_rx_extract #(
   input wire lc_link_up;
   input wire [GFL_EPOCH_W-1:0] lc_peer_epoch;
   input wire lc_peer_epoch_valid;
+  input wire lc_lanes_idle;
   input wire [NUM_LANES-1:0] cfg_lane_rst;
   input wire [GFL_TIMER_W-1:0] cfg_nak_period;
   input wire [12-1:0] cfg_health_window;
@@ -172,6 +174,7 @@ module gfl_rx_extract #(
       .lc_link_up           (lc_link_up),
       .lc_peer_epoch        (lc_peer_epoch),
       .lc_peer_epoch_valid  (lc_peer_epoch_valid),
+      .lc_lanes_idle        (lc_lanes_idle),
       .s1_valid             (s1_valid),
       .s1_flit              (s1_flit),
       .s1_lane              (s1_lane),

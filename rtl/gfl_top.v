@@ -105,6 +105,7 @@ module gfl_top #(
   wire                         lc_init_sender_up;
   wire                         lc_status_send;
   wire [ GFL_STATUS_NUM_W-1:0] lc_status_num;
+  wire                         lc_lanes_idle;
   wire                         lc_ev_link_up;
   wire                         lc_ev_link_down;
   wire                         lc_ev_reinit;
@@ -295,6 +296,7 @@ module gfl_top #(
       .lc_init_sender_up    (lc_init_sender_up),
       .lc_status_send       (lc_status_send),
       .lc_status_num        (lc_status_num),
+      .lc_lanes_idle        (lc_lanes_idle),
       .lc_ev_link_up        (lc_ev_link_up),
       .lc_ev_link_down      (lc_ev_link_down),
       .lc_ev_reinit         (lc_ev_reinit)
@@ -449,6 +451,7 @@ module gfl_top #(
       .lc_link_up           (lc_link_up),
       .lc_peer_epoch        (lc_peer_epoch),
       .lc_peer_epoch_valid  (lc_peer_epoch_valid),
+      .lc_lanes_idle        (lc_lanes_idle),
       .cfg_lane_rst         (cfg_lane_rst),
       .cfg_nak_period       (cfg_nak_period),
       .cfg_health_window    (cfg_health_window),

@@ -42,6 +42,7 @@ module tb_gls_link_ctrl;
   wire lc_init_sender_up;
   wire lc_status_send;
   wire [GFL_STATUS_NUM_W-1:0] lc_status_num;
+  wire lc_lanes_idle;
   wire lc_ev_link_up;
   wire lc_ev_link_down;
   wire lc_ev_reinit;
@@ -76,13 +77,14 @@ module tb_gls_link_ctrl;
       .lc_init_sender_up    (lc_init_sender_up),
       .lc_status_send       (lc_status_send),
       .lc_status_num        (lc_status_num),
+      .lc_lanes_idle        (lc_lanes_idle),
       .lc_ev_link_up        (lc_ev_link_up),
       .lc_ev_link_down      (lc_ev_link_down),
       .lc_ev_reinit         (lc_ev_reinit)
   );
 
   // Every output of the unit, for the known-value check
-  wire [5+4*GFL_EPOCH_W+8+GFL_STATUS_NUM_W-1:0] outputs_all = {
+  wire [6+4*GFL_EPOCH_W+8+GFL_STATUS_NUM_W-1:0] outputs_all = {
     lc_link_up,
     lc_link_state,
     lc_flush,
@@ -96,6 +98,7 @@ module tb_gls_link_ctrl;
     lc_init_sender_up,
     lc_status_send,
     lc_status_num,
+    lc_lanes_idle,
     lc_ev_link_up,
     lc_ev_link_down,
     lc_ev_reinit
