@@ -13,7 +13,10 @@ the Microarchitecture and Interface specification documents.
 A review of the second release's design (selective replay, replay on healthy
 lanes, live lane add and remove) gave rows 25 to 30, and the Murphi model of
 the selective replay pipeline gave rows 31 to 35. Row 36 was found by
-reasoning about resets and then reproduced in the link model. The figures in row 25 take the 1 us
+reasoning about resets and then reproduced in the link model. Row 37 was
+found by reasoning about four quick link soft resets, and a review of the
+third release's changes (lane health, interrupts, STATUS order) gave rows 38
+to 52. The figures in row 25 take the 1 us
 complete loop as 360 cycles and the 8 PAM4 lanes as 1.085 flits per cycle, so
 the 1022 flits the window admits last 942 cycles and a codeword is lost about
 every 922 cycles.
@@ -346,10 +349,9 @@ models outside CI.
        up to STATUS_PERIOD (1024 cycles), and DATA and replays go to a lane the
        far RX cannot receive.
      - minor
-     - Not fixed in the second release. STATUS ordering belongs with lane
-       health, which is the third release, and is listed in the README's known
-       issues.
-     - top_status_reorder
+     - Fixed in the third release. Every STATUS carries a 16-bit number, and
+       FAR_LANES takes only a STATUS 0 to 32767 ahead of the last one kept.
+     - top_status_order
      - planned
    * - 31
      - The ack timer counts while N equals O, fires just after flit 0 is
@@ -410,3 +412,131 @@ models outside CI.
      - make model, gfl_spray_checker (a slot formed in INIT is an INIT),
        gfl_link_ctrl_checker, top_rst_n_no_false_loss
      - in the suite
+   * - 37
+     - Four link soft resets of one side within one UP guard of its peer
+       bring its epoch back to the one the peer stored. The NULL flits it
+       sends while DOWN carry mark 4095 and that epoch, so the peer takes
+       them as current and counts false losses.
+     - minor
+     - Fixed by design. A DOWN side fills every empty slot with INIT (new
+       epoch, no valid echo), which never moves a mark or carries an ack.
+     - top_quick_link_resets, gfl_spray_checker
+     - planned
+   * - 38
+     - A side in INIT keeps the last STATUS number of its peer's session. The
+       peer re-initializes after a lane outage and numbers its new session's
+       STATUS from 0, which the side drops as older for up to 68 STATUS
+       periods, so it places no DATA.
+     - serious
+     - Fixed. The kept number is forgotten when the stored peer epoch
+       changes, at a flush, and once no RX lane has been locked for
+       INIT_GUARD + 1 cycles.
+     - top_status_order (numbers after a re-initialization),
+       gfl_rx_extract_checker
+     - planned
+   * - 39
+     - The Resets table and the flush description still said a DOWN side
+       sends NULL, against the new rule.
+     - serious
+     - Fixed in the documents.
+     - top_quick_link_resets
+     - planned
+   * - 40
+     - A STATUS that replaced a copy already in a lane queue would take the
+       newer G and cover DATA queued behind it, which the far RX would count
+       lost.
+     - serious
+     - Fixed in the specification. Only a copy still waiting to be written is
+       replaced, and a queued copy keeps the mark it took when written, as
+       built.
+     - top_ctrl_ahead_of_data, top_status_order
+     - planned
+   * - 41
+     - The health-changed cause was defined both by the health bit and by
+       LOCAL_LANES, which differ at a lane soft reset and at relock.
+     - serious
+     - Fixed. The cause follows LOCAL_LANES.
+     - top_health_corrected, the interrupt tests
+     - planned
+   * - 42
+     - A lane soft reset set the health bit, so an unhealthy lane became
+       healthy at its next lock without a clean window.
+     - minor
+     - Fixed. A lane soft reset clears the bit and restarts the run like a
+       loss of lock. Only rst_n sets it.
+     - gfl_rx_health checker, top_health_corrected
+     - planned
+   * - 43
+     - A re-added lane relocks unhealthy for HEALTH_CLEAN windows, so replays
+       and NAKs do not follow DATA onto it at once as the lane add steps
+       said.
+     - minor
+     - Fixed in the lane add steps.
+     - top_lane_add
+     - planned
+   * - 44
+     - After a long loss of every lane with a short STATUS_PERIOD, the peer's
+       numbers run more than 32767 ahead and FAR_LANES stops following
+       STATUS.
+     - minor
+     - Fixed as row 38.
+     - argued, no test
+     - none
+   * - 45
+     - Whether a STATUS that fails the number rule moves its lane mark and
+       carries its ack was stated two ways.
+     - minor
+     - Fixed. It moves the mark and carries the ack, and only FAR_LANES
+       ignores it.
+     - gfl_rx_extract_checker
+     - planned
+   * - 46
+     - A row of the requests that meet said IRQ_STATUS bit 2 stays 1 when a
+       disabled lane cause is set.
+     - minor
+     - Row removed, bit 2 is defined by the enabled bits.
+     - the interrupt tests
+     - planned
+   * - 47
+     - Counter wrap was said to raise no interrupt, against the causes
+       defined by counter increments.
+     - minor
+     - Fixed. The wrap raises nothing of its own, and an increment that wraps
+       raises its cause.
+     - gfl_regs_checker
+     - planned
+   * - 48
+     - The architecture gave the STATUS number window as up to 32768 ahead,
+       the specification as up to 32767.
+     - minor
+     - Fixed in the architecture, 0 to 32767.
+     - gfl_rx_extract_checker
+     - planned
+   * - 49
+     - Health register writes during a window had no defined effect.
+     - minor
+     - Fixed. The registers are read at every codeword, with the rules given
+       under Lane ID and health.
+     - gfl_rx_health checker
+     - planned
+   * - 50
+     - The cycle in which LOCAL_LANES and LANE_IRQ_STATUS change was not
+       given.
+     - minor
+     - Fixed. Both are given relative to the lane counters and LANE_LOCK.
+     - gfl_regs_checker, gfl_rx_health checker
+     - planned
+   * - 51
+     - FAR_LANES was described as set by INIT and STATUS flits.
+     - minor
+     - Fixed in the register table.
+     - none needed
+     - none
+   * - 52
+     - The specification claimed the Murphi models checked every link rule,
+       but they have no DOWN state and no STATUS.
+     - minor
+     - Fixed. The specification says the STATUS number rule and the INIT of a
+       DOWN side are argued, not modelled.
+     - none needed
+     - none
