@@ -34,6 +34,8 @@ module gfl_regs #(
     cfg_init_guard,
     cfg_health_window,
     cfg_health_uncorr,
+    cfg_health_corr,
+    cfg_health_clean,
     sts_lane_locked,
     sts_lane_healthy,
     sts_lane_id,
@@ -105,6 +107,8 @@ module gfl_regs #(
   output wire [GFL_TIMER_W-1:0] cfg_init_guard;
   output wire [12-1:0] cfg_health_window;
   output wire [8-1:0] cfg_health_uncorr;
+  output wire [16-1:0] cfg_health_corr;
+  output wire [4-1:0] cfg_health_clean;
   input wire [NUM_LANES-1:0] sts_lane_locked;
   input wire [NUM_LANES-1:0] sts_lane_healthy;
   input wire [NUM_LANES*GFL_LANE_W-1:0] sts_lane_id;
@@ -149,6 +153,15 @@ module gfl_regs #(
   localparam integer MARKER_COUNT_W = 4;  // LOCK_GOOD and LOSS_BAD
   localparam integer UNCORR_LIMIT_W = 8;  // LOSS_UNCORR and HEALTH_UNCORR
   localparam integer HEALTH_WINDOW_W = 12;
+  localparam integer HEALTH_CORR_W = 16;
+  localparam integer HEALTH_CLEAN_W = 4;
+  localparam integer LANE_IRQ_N = 3 * NUM_LANES;  // gained, lost, health per lane
+  localparam [GFL_IRQ_W-1:0] IRQ_W1C_MASK = ~({{(GFL_IRQ_W - 1) {1'b0}}, 1'b1} << GFL_IRQ_LANE);
+  localparam [LANE_IRQ_N-1:0] LANE_IRQ_ENABLE_RST = {
+    GFL_RST_LANE_IRQ_ENABLE[GFL_LANE_IRQ_HEALTH_LSB+:NUM_LANES],
+    GFL_RST_LANE_IRQ_ENABLE[GFL_LANE_IRQ_LOCK_LOST_LSB+:NUM_LANES],
+    GFL_RST_LANE_IRQ_ENABLE[GFL_LANE_IRQ_LOCK_GAINED_LSB+:NUM_LANES]
+  };
   localparam [31:0] WINDOW_LIMIT = GFL_WINDOW_MAX;
   localparam [GFL_WINDOW_W-1:0] WINDOW_MAX = WINDOW_LIMIT[GFL_WINDOW_W-1:0];
   localparam integer LANE_CNT_BASE = {20'd0, GFL_REG_LANE_CNT_BASE};
@@ -211,6 +224,8 @@ module gfl_regs #(
   reg     [            GFL_TIMER_W-1:0] init_guard_q;
   reg     [        HEALTH_WINDOW_W-1:0] health_window_q;
   reg     [         UNCORR_LIMIT_W-1:0] health_uncorr_q;
+  reg     [          HEALTH_CORR_W-1:0] health_corr_q;
+  reg     [         HEALTH_CLEAN_W-1:0] health_clean_q;
 
   wire    [           GFL_WINDOW_W-1:0] window_wdata = pwdata[GFL_WINDOW_W-1:0];
   wire    [               MARKER_W-1:0] marker_ivl_wdata = pwdata[MARKER_W-1:0];
@@ -220,11 +235,22 @@ module gfl_regs #(
   reg     [              GFL_IRQ_W-1:0] irq_enable_q;
   reg                                   irq_q;
   reg     [              NUM_LANES-1:0] lane_locked_q;
+  reg     [              NUM_LANES-1:0] lane_healthy_q;
+  reg     [             LANE_IRQ_N-1:0] lane_irq_status_q;
+  reg     [             LANE_IRQ_N-1:0] lane_irq_enable_q;
 
   wire    [              GFL_IRQ_W-1:0] irq_event;
   wire    [              GFL_IRQ_W-1:0] irq_clear;
   wire    [              GFL_IRQ_W-1:0] irq_status_next;
   wire    [              GFL_IRQ_W-1:0] irq_enable_next;
+  wire    [             LANE_IRQ_N-1:0] lane_irq_event;
+  wire    [             LANE_IRQ_N-1:0] lane_irq_clear;
+  wire    [             LANE_IRQ_N-1:0] lane_irq_status_next;
+  wire    [             LANE_IRQ_N-1:0] lane_irq_enable_next;
+  wire                                  lane_irq_pending_next;
+  wire    [              NUM_LANES-1:0] lane_uncorr_counted;
+
+  wire    [             LANE_IRQ_N-1:0] lane_irq_wdata;  // gained, lost, health from bit 0
 
   // COUNTERS
   wire    [LINK_CNT_NUM*LINK_INC_W-1:0] link_inc;
@@ -275,6 +301,8 @@ module gfl_regs #(
       GFL_REG_INIT_GUARD: read_value[GFL_TIMER_W-1:0] = init_guard_q;
       GFL_REG_HEALTH_WINDOW: read_value[HEALTH_WINDOW_W-1:0] = health_window_q;
       GFL_REG_HEALTH_UNCORR: read_value[UNCORR_LIMIT_W-1:0] = health_uncorr_q;
+      GFL_REG_HEALTH_CORR: read_value[HEALTH_CORR_W-1:0] = health_corr_q;
+      GFL_REG_HEALTH_CLEAN: read_value[HEALTH_CLEAN_W-1:0] = health_clean_q;
       GFL_REG_LANE_LOCK: begin
         read_value[NUM_LANES-1:0] = sts_lane_locked;
         reg_read_only = 1'b1;
@@ -301,6 +329,16 @@ module gfl_regs #(
       end
       GFL_REG_IRQ_STATUS: read_value[GFL_IRQ_W-1:0] = irq_status_q;
       GFL_REG_IRQ_ENABLE: read_value[GFL_IRQ_W-1:0] = irq_enable_q;
+      GFL_REG_LANE_IRQ_STATUS: begin
+        read_value[GFL_LANE_IRQ_LOCK_GAINED_LSB+:NUM_LANES] = lane_irq_status_q[0+:NUM_LANES];
+        read_value[GFL_LANE_IRQ_LOCK_LOST_LSB+:NUM_LANES] = lane_irq_status_q[NUM_LANES+:NUM_LANES];
+        read_value[GFL_LANE_IRQ_HEALTH_LSB+:NUM_LANES] = lane_irq_status_q[2*NUM_LANES+:NUM_LANES];
+      end
+      GFL_REG_LANE_IRQ_ENABLE: begin
+        read_value[GFL_LANE_IRQ_LOCK_GAINED_LSB+:NUM_LANES] = lane_irq_enable_q[0+:NUM_LANES];
+        read_value[GFL_LANE_IRQ_LOCK_LOST_LSB+:NUM_LANES] = lane_irq_enable_q[NUM_LANES+:NUM_LANES];
+        read_value[GFL_LANE_IRQ_HEALTH_LSB+:NUM_LANES] = lane_irq_enable_q[2*NUM_LANES+:NUM_LANES];
+      end
       default: reg_hit = 1'b0;
     endcase
   end
@@ -379,6 +417,8 @@ module gfl_regs #(
       init_guard_q       <= GFL_RST_INIT_GUARD;
       health_window_q    <= GFL_RST_HEALTH_WINDOW;
       health_uncorr_q    <= GFL_RST_HEALTH_UNCORR;
+      health_corr_q      <= GFL_RST_HEALTH_CORR;
+      health_clean_q     <= GFL_RST_HEALTH_CLEAN;
     end else if (apb_write) begin
       case (addr_word)
         GFL_REG_LINK_CTRL: link_rst_q <= pwdata[GFL_LINK_CTRL_RST_BIT];
@@ -417,39 +457,68 @@ module gfl_regs #(
         GFL_REG_INIT_GUARD: init_guard_q <= pwdata[GFL_TIMER_W-1:0];
         GFL_REG_HEALTH_WINDOW: health_window_q <= pwdata[HEALTH_WINDOW_W-1:0];
         GFL_REG_HEALTH_UNCORR: health_uncorr_q <= pwdata[UNCORR_LIMIT_W-1:0];
+        GFL_REG_HEALTH_CORR: health_corr_q <= pwdata[HEALTH_CORR_W-1:0];
+        GFL_REG_HEALTH_CLEAN: health_clean_q <= pwdata[HEALTH_CLEAN_W-1:0];
         default: ;
       endcase
     end
   end
 
+  // LANE INTERRUPTS
+  // A new cause wins over a W1C clear of the same bit in the same cycle.
+  assign lane_irq_wdata = {
+    pwdata[GFL_LANE_IRQ_HEALTH_LSB+:NUM_LANES],
+    pwdata[GFL_LANE_IRQ_LOCK_LOST_LSB+:NUM_LANES],
+    pwdata[GFL_LANE_IRQ_LOCK_GAINED_LSB+:NUM_LANES]
+  };
+  assign lane_irq_event = {
+    sts_lane_healthy ^ lane_healthy_q,
+    ~sts_lane_locked & lane_locked_q,
+    sts_lane_locked & ~lane_locked_q
+  };
+
+  assign lane_irq_clear = (apb_write && addr_word == GFL_REG_LANE_IRQ_STATUS) ?
+      lane_irq_wdata : {LANE_IRQ_N{1'b0}};
+  assign lane_irq_status_next = (lane_irq_status_q & ~lane_irq_clear) | lane_irq_event;
+  assign lane_irq_enable_next = (apb_write && addr_word == GFL_REG_LANE_IRQ_ENABLE) ?
+      lane_irq_wdata : lane_irq_enable_q;
+  assign lane_irq_pending_next = |(lane_irq_status_next & lane_irq_enable_next);
+
   // INTERRUPTS
-  // A new event wins over a W1C clear of the same bit in the same cycle.
+  // Bit 2 is no event but the lane interrupt level of the same cycle, so it
+  // ignores W1C writes.
   assign irq_event[GFL_IRQ_LINK_UP] = ev_link_up;
   assign irq_event[GFL_IRQ_LINK_DOWN] = ev_link_down;
-  assign irq_event[GFL_IRQ_LANE] = (sts_lane_locked != lane_locked_q);
+  assign irq_event[GFL_IRQ_LANE] = lane_irq_pending_next;
   assign irq_event[GFL_IRQ_PROTOCOL] = ev_ack_err || (|ev_seq_err);
   assign irq_event[GFL_IRQ_ACK_TIMEOUT] = ev_ack_timeout;
   assign irq_event[GFL_IRQ_NAK_DROP] = ev_nak_drop;
   assign irq_event[GFL_IRQ_CRC_ERR] = |ev_crc_err;
-  assign irq_event[GFL_IRQ_UNCORR] = |ev_lane_uncorr;
+  assign irq_event[GFL_IRQ_UNCORR] = |lane_uncorr_counted;
 
   assign irq_clear = (apb_write && addr_word == GFL_REG_IRQ_STATUS) ?
       pwdata[GFL_IRQ_W-1:0] : {GFL_IRQ_W{1'b0}};
-  assign irq_status_next = (irq_status_q & ~irq_clear) | irq_event;
+  assign irq_status_next = (irq_status_q & ~irq_clear & IRQ_W1C_MASK) | irq_event;
   assign irq_enable_next = (apb_write && addr_word == GFL_REG_IRQ_ENABLE) ?
       pwdata[GFL_IRQ_W-1:0] : irq_enable_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      irq_status_q  <= {GFL_IRQ_W{1'b0}};
-      irq_enable_q  <= {GFL_IRQ_W{1'b0}};
-      irq_q         <= 1'b0;
-      lane_locked_q <= {NUM_LANES{1'b0}};
+      irq_status_q      <= {GFL_IRQ_W{1'b0}};
+      irq_enable_q      <= {GFL_IRQ_W{1'b0}};
+      irq_q             <= 1'b0;
+      lane_locked_q     <= {NUM_LANES{1'b0}};
+      lane_healthy_q    <= {NUM_LANES{1'b0}};
+      lane_irq_status_q <= {LANE_IRQ_N{1'b0}};
+      lane_irq_enable_q <= LANE_IRQ_ENABLE_RST;
     end else begin
-      irq_status_q  <= irq_status_next;
-      irq_enable_q  <= irq_enable_next;
-      irq_q         <= |(irq_status_next & irq_enable_next);
-      lane_locked_q <= sts_lane_locked;
+      irq_status_q      <= irq_status_next;
+      irq_enable_q      <= irq_enable_next;
+      irq_q             <= |(irq_status_next & irq_enable_next);
+      lane_locked_q     <= sts_lane_locked;
+      lane_healthy_q    <= sts_lane_healthy;
+      lane_irq_status_q <= lane_irq_status_next;
+      lane_irq_enable_q <= lane_irq_enable_next;
     end
   end
 
@@ -487,15 +556,17 @@ module gfl_regs #(
   };
 
   // LANE COUNTER INCREMENTS
+  // The decoder's last beat can still show in the first cycle of a lane soft
+  // reset, and it is not counted.
+  assign lane_uncorr_counted = ev_lane_uncorr & ~lane_rst_q;
+
   genvar lane;
   generate
     for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin : g_lane_inc
       localparam integer FIRST = lane * LANE_CNT_FIELDS;
 
-      // The decoder's last beat can still show in the first cycle of a lane
-      // soft reset, and it is not counted.
       wire lane_cw = ev_lane_cw[lane] && !lane_rst_q[lane];
-      wire lane_uncorr = ev_lane_uncorr[lane] && !lane_rst_q[lane];
+      wire lane_uncorr = lane_uncorr_counted[lane];
 
       assign lane_inc[(FIRST+LANE_CORRECTED)*LANE_INC_W+:LANE_INC_W] =
           lane_cw ? ev_lane_corr_count[lane*LANE_INC_W+:LANE_INC_W] : {LANE_INC_W{1'b0}};
@@ -606,5 +677,7 @@ module gfl_regs #(
   assign cfg_init_guard       = init_guard_q;
   assign cfg_health_window    = health_window_q;
   assign cfg_health_uncorr    = health_uncorr_q;
+  assign cfg_health_corr      = health_corr_q;
+  assign cfg_health_clean     = health_clean_q;
 
 endmodule
