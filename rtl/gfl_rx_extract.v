@@ -17,13 +17,17 @@ module gfl_rx_extract #(
     cfg_nak_period,
     cfg_health_window,
     cfg_health_uncorr,
+    cfg_health_corr,
+    cfg_health_clean,
     al_locked,
+    al_ev_lock_loss,
     dec_valid,
     dec_data,
     dec_first,
     dec_last,
     dec_clean,
     dec_uncorr,
+    dec_corr_count,
     dec_lane_field,
     ex_rs_wr_valid,
     ex_rs_wr_seq,
@@ -70,7 +74,10 @@ module gfl_rx_extract #(
   input wire [GFL_TIMER_W-1:0] cfg_nak_period;
   input wire [12-1:0] cfg_health_window;
   input wire [8-1:0] cfg_health_uncorr;
+  input wire [16-1:0] cfg_health_corr;
+  input wire [4-1:0] cfg_health_clean;
   input wire [NUM_LANES-1:0] al_locked;
+  input wire [NUM_LANES-1:0] al_ev_lock_loss;
   input wire [NUM_LANES-1:0] dec_valid;
   input wire [NUM_LANES*GFL_BEAT_W-1:0] dec_data;
   input wire [NUM_LANES-1:0] dec_first;
@@ -79,6 +86,7 @@ module gfl_rx_extract #(
   input wire [NUM_LANES-1:0] dec_clean;  // see the waiver at the top
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [NUM_LANES-1:0] dec_uncorr;
+  input wire [NUM_LANES*5-1:0] dec_corr_count;
   input wire [NUM_LANES*GFL_LF_W-1:0] dec_lane_field;
   output wire [2-1:0] ex_rs_wr_valid;
   output wire [2*GFL_SEQ_W-1:0] ex_rs_wr_seq;
@@ -247,10 +255,14 @@ module gfl_rx_extract #(
       .cfg_lane_rst     (cfg_lane_rst),
       .cfg_health_window(cfg_health_window),
       .cfg_health_uncorr(cfg_health_uncorr),
+      .cfg_health_corr  (cfg_health_corr),
+      .cfg_health_clean (cfg_health_clean),
       .al_locked        (al_locked),
+      .al_ev_lock_loss  (al_ev_lock_loss),
       .dec_valid        (dec_valid),
       .dec_last         (dec_last),
       .dec_uncorr       (dec_uncorr),
+      .dec_corr_count   (dec_corr_count),
       .dec_lane_field   (dec_lane_field),
       .ex_lane_healthy  (ex_lane_healthy),
       .ex_lane_id       (ex_lane_id),

@@ -7,10 +7,14 @@ module gfl_rx_health #(
     cfg_lane_rst,
     cfg_health_window,
     cfg_health_uncorr,
+    cfg_health_corr,
+    cfg_health_clean,
     al_locked,
+    al_ev_lock_loss,
     dec_valid,
     dec_last,
     dec_uncorr,
+    dec_corr_count,
     dec_lane_field,
     ex_lane_healthy,
     ex_lane_id,
@@ -22,17 +26,26 @@ module gfl_rx_health #(
 
   localparam integer NL = NUM_LANES;
   localparam integer COUNT_W = 12;  // codewords per window, up to 4095
+  localparam integer CORR_W = 16;  // corrected symbols per window, up to 4095 * 15
+  localparam integer CORR_COUNT_W = 5;  // decoder count per codeword
+  localparam integer UNCORR_LIMIT_W = 8;
+  localparam integer RUN_W = 4;
   localparam [COUNT_W-1:0] COUNT_ONE = 1;
+  localparam [RUN_W-1:0] RUN_FULL = {RUN_W{1'b1}};
 
   input wire clk;
   input wire rst_n;
   input wire [NL-1:0] cfg_lane_rst;
   input wire [COUNT_W-1:0] cfg_health_window;
-  input wire [8-1:0] cfg_health_uncorr;
+  input wire [UNCORR_LIMIT_W-1:0] cfg_health_uncorr;
+  input wire [CORR_W-1:0] cfg_health_corr;
+  input wire [RUN_W-1:0] cfg_health_clean;
   input wire [NL-1:0] al_locked;
+  input wire [NL-1:0] al_ev_lock_loss;
   input wire [NL-1:0] dec_valid;
   input wire [NL-1:0] dec_last;
   input wire [NL-1:0] dec_uncorr;
+  input wire [NL*CORR_COUNT_W-1:0] dec_corr_count;
   // Only the lane ID is read here, the count is the aligner's
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [NL*GFL_LF_W-1:0] dec_lane_field;
@@ -42,58 +55,97 @@ module gfl_rx_health #(
   output wire [GFL_STATUS_MASK_W-1:0] ex_local_locked;
   output wire [GFL_STATUS_MASK_W-1:0] ex_local_healthy;
 
-  wire [COUNT_W-1:0] uncorr_limit = {{(COUNT_W - 8) {1'b0}}, cfg_health_uncorr};
+  wire [COUNT_W-1:0] uncorr_limit = {{(COUNT_W - UNCORR_LIMIT_W) {1'b0}}, cfg_health_uncorr};
+  wire [CORR_W:0] corr_limit = {1'b0, cfg_health_corr};
+  wire [RUN_W:0] clean_limit = {1'b0, cfg_health_clean};
 
-  reg [NL-1:0] healthy_q;
+  reg [NL-1:0] health_q;  // the health bit
+  reg [NL-1:0] healthy_q;  // locked with the health bit set
   reg [NL-1:0] id_valid_q;
   reg [GFL_LANE_W-1:0] id_q[0:NL-1];
 
   genvar lane_index;
   generate
     for (lane_index = 0; lane_index < NL; lane_index = lane_index + 1) begin : g_lane
-      // WINDOW COUNTS
-      // The counts survive a loss of lock, so a lane that drops out through an
-      // uncorrectable run comes back unhealthy. A lane soft reset clears them.
       reg [COUNT_W-1:0] codewords_q;
-      reg [COUNT_W-1:0] uncorr_this_q;
-      reg [COUNT_W-1:0] uncorr_last_q;
+      reg [CORR_W-1:0] corr_q;
+      reg [COUNT_W-1:0] uncorr_q;
+      reg bad_q;
+      reg [RUN_W-1:0] run_q;  // clean windows in a row
 
+      // WINDOW STEP
       wire codeword_done = dec_valid[lane_index] && dec_last[lane_index];
-      wire [COUNT_W-1:0] uncorr_add = {{(COUNT_W - 1) {1'b0}}, dec_uncorr[lane_index]};
+      wire [CORR_COUNT_W-1:0] corr_count = dec_corr_count[lane_index*CORR_COUNT_W+:CORR_COUNT_W];
+      wire [CORR_W:0] corr_next = {1'b0, corr_q} + {{(CORR_W + 1 - CORR_COUNT_W) {1'b0}}, corr_count};
+      wire [COUNT_W-1:0] uncorr_next = uncorr_q + {{(COUNT_W - 1) {1'b0}}, dec_uncorr[lane_index]};
+      wire bad_next = bad_q || (corr_next > corr_limit) || (uncorr_next > uncorr_limit);
       wire window_end = (codewords_q + COUNT_ONE >= cfg_health_window);
-      wire [GFL_LANE_W-1:0] field_id =
-          dec_lane_field[lane_index*GFL_LF_W+GFL_LF_LANE_LSB+:GFL_LANE_W];
+      wire [RUN_W:0] run_next = {1'b0, run_q} + 1'b1;
+      wire run_done = (run_next >= clean_limit);
 
+      // WINDOW AND HEALTH BIT
+      // The window is held restarted while the lane is unlocked, so codewords
+      // still leaving the decoder after a loss of lock count in no window.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          codewords_q   <= {COUNT_W{1'b0}};
-          uncorr_this_q <= {COUNT_W{1'b0}};
-          uncorr_last_q <= {COUNT_W{1'b0}};
+          codewords_q          <= {COUNT_W{1'b0}};
+          corr_q               <= {CORR_W{1'b0}};
+          uncorr_q             <= {COUNT_W{1'b0}};
+          bad_q                <= 1'b0;
+          run_q                <= {RUN_W{1'b0}};
+          health_q[lane_index] <= 1'b1;
         end else if (cfg_lane_rst[lane_index]) begin
-          codewords_q   <= {COUNT_W{1'b0}};
-          uncorr_this_q <= {COUNT_W{1'b0}};
-          uncorr_last_q <= {COUNT_W{1'b0}};
+          codewords_q          <= {COUNT_W{1'b0}};
+          corr_q               <= {CORR_W{1'b0}};
+          uncorr_q             <= {COUNT_W{1'b0}};
+          bad_q                <= 1'b0;
+          run_q                <= {RUN_W{1'b0}};
+          health_q[lane_index] <= 1'b1;
+        end else if (!al_locked[lane_index]) begin
+          codewords_q <= {COUNT_W{1'b0}};
+          corr_q      <= {CORR_W{1'b0}};
+          uncorr_q    <= {COUNT_W{1'b0}};
+          bad_q       <= 1'b0;
+          if (al_ev_lock_loss[lane_index]) begin
+            run_q                <= {RUN_W{1'b0}};
+            health_q[lane_index] <= 1'b0;
+          end
         end else if (codeword_done) begin
           if (window_end) begin
-            codewords_q   <= {COUNT_W{1'b0}};
-            uncorr_this_q <= {COUNT_W{1'b0}};
-            uncorr_last_q <= uncorr_this_q + uncorr_add;
+            codewords_q <= {COUNT_W{1'b0}};
+            corr_q      <= {CORR_W{1'b0}};
+            uncorr_q    <= {COUNT_W{1'b0}};
+            bad_q       <= 1'b0;
           end else begin
-            codewords_q   <= codewords_q + COUNT_ONE;
-            uncorr_this_q <= uncorr_this_q + uncorr_add;
+            codewords_q <= codewords_q + COUNT_ONE;
+            corr_q      <= corr_next[CORR_W-1:0];
+            uncorr_q    <= uncorr_next;
+            bad_q       <= bad_next;
+          end
+
+          if (bad_next) begin
+            run_q                <= {RUN_W{1'b0}};
+            health_q[lane_index] <= 1'b0;
+          end else if (window_end) begin
+            run_q <= (run_q == RUN_FULL) ? RUN_FULL : run_next[RUN_W-1:0];
+            if (run_done) begin
+              health_q[lane_index] <= 1'b1;
+            end
           end
         end
       end
 
-      // HEALTH AND LANE ID
+      // LANE ID AND HEALTHY LANE
+      wire [GFL_LANE_W-1:0] field_id =
+          dec_lane_field[lane_index*GFL_LF_W+GFL_LF_LANE_LSB+:GFL_LANE_W];
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           healthy_q[lane_index]  <= 1'b0;
           id_valid_q[lane_index] <= 1'b0;
           id_q[lane_index]       <= {GFL_LANE_W{1'b0}};
         end else begin
-          healthy_q[lane_index] <= al_locked[lane_index] && (uncorr_this_q <= uncorr_limit) &&
-              (uncorr_last_q <= uncorr_limit);
+          healthy_q[lane_index] <= al_locked[lane_index] && health_q[lane_index];
           if (!al_locked[lane_index]) begin
             id_valid_q[lane_index] <= 1'b0;
           end else if (codeword_done && !dec_uncorr[lane_index]) begin

@@ -90,6 +90,8 @@ module gfl_top #(
   wire [      GFL_TIMER_W-1:0] cfg_init_guard;
   wire [                 11:0] cfg_health_window;
   wire [                  7:0] cfg_health_uncorr;
+  wire [                 15:0] cfg_health_corr;
+  wire [                  3:0] cfg_health_clean;
 
   // LINK CONTROL
   wire                         lc_link_up;
@@ -231,6 +233,8 @@ module gfl_top #(
       .cfg_init_guard      (cfg_init_guard),
       .cfg_health_window   (cfg_health_window),
       .cfg_health_uncorr   (cfg_health_uncorr),
+      .cfg_health_corr     (cfg_health_corr),
+      .cfg_health_clean    (cfg_health_clean),
       .sts_lane_locked     (al_locked),
       .sts_lane_healthy    (ex_lane_healthy),
       .sts_lane_id         (ex_lane_id),
@@ -453,13 +457,17 @@ module gfl_top #(
       .cfg_nak_period       (cfg_nak_period),
       .cfg_health_window    (cfg_health_window),
       .cfg_health_uncorr    (cfg_health_uncorr),
+      .cfg_health_corr      (cfg_health_corr),
+      .cfg_health_clean     (cfg_health_clean),
       .al_locked            (al_locked),
+      .al_ev_lock_loss      (al_ev_lock_loss),
       .dec_valid            (dec_valid),
       .dec_data             (dec_data),
       .dec_first            (dec_first),
       .dec_last             (dec_last),
       .dec_clean            (dec_clean),
       .dec_uncorr           (dec_uncorr),
+      .dec_corr_count       (dec_corr_count),
       .dec_lane_field       (dec_lane_field),
       .ex_rs_wr_valid       (ex_rs_wr_valid),
       .ex_rs_wr_seq         (ex_rs_wr_seq),
