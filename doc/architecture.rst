@@ -343,6 +343,14 @@ printed by rs_dec_order. The whole path is measured by top_latency.
      - mark that makes a number lost
      - NAK request
      - 4
+   * - gfl_rx_extract
+     - verdict of the codeword that makes a health window bad
+     - ex_lane_healthy, ex_local_healthy
+     - 2, 3
+   * - gfl_regs
+     - change of sts_lane_locked or sts_lane_healthy
+     - LANE_IRQ_STATUS, IRQ_STATUS bit 2 and irq
+     - 1
    * - gfl_reseq
      - write of a lone flit
      - m_axis_tvalid
@@ -654,6 +662,139 @@ another bank, and a slot is lost only when a lane's slot is due with an empty
 queue and the next flit may not go on it. top_goodput (seed 1) gives 98.79%
 of the error-free goodput with errors at the 1 us loop with the rule in
 place.
+
+Lane health
+~~~~~~~~~~~
+
+gfl_rx_health keeps one health window per RX lane beside the lane ID logic.
+It takes the verdict of every codeword (dec_valid & dec_last) with dec_uncorr
+and dec_corr_count, the count gfl_regs adds to LANE_CNT_CORRECTED.
+al_ev_lock_loss marks a loss of lock by the receive rules, which the unit
+needs apart from al_locked because the unlock of a lane soft reset must not
+clear the health bit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Register
+     - Bits
+     - Holds
+   * - codewords_q
+     - 12
+     - codewords of the current window
+   * - corr_q
+     - 16
+     - corrected symbols of the window, at most 4095 x 15
+   * - uncorr_q
+     - 12
+     - uncorrectable codewords of the window
+   * - bad_q
+     - 1
+     - the window is already bad
+   * - run_q
+     - 4
+     - clean windows in a row, held at 15
+   * - health_q
+     - 1
+     - the health bit
+   * - healthy_q
+     - 1
+     - locked with the health bit set, ex_lane_healthy (LOCAL_LANES)
+
+Each lane takes, in this order of priority:
+
+* rst_n or cfg_lane_rst: the window and the run restart and the bit is set.
+* al_locked low: the window is held restarted, and with al_ev_lock_loss the
+  run restarts and the bit clears. Codewords that the decoder still sends
+  after a loss of lock therefore count in no window.
+* a verdict: a codeword that makes the window bad clears the bit and the run,
+  the one that ends the window included. A window that ends clean adds one to
+  the run and sets the bit once the run reaches HEALTH_CLEAN.
+
+A verdict costs a 17-bit addition and compare against HEALTH_CORR, a 12-bit
+one against HEALTH_UNCORR and a 12-bit compare of the count against
+HEALTH_WINDOW, all ending in health_q. The limits are read at every verdict, so
+an APB write applies from the next codeword. HEALTH_WINDOW 0 and HEALTH_CLEAN 0
+act as 1 because both ends are found by a count plus one being at least the
+register.
+
+healthy_q is registered from al_locked and health_q, and the masks by far lane
+ID are registered from healthy_q, so the compare and the 8 by 8 lane ID match
+sit in different cycles. ex_lane_healthy follows a bad verdict after two cycles
+and ex_local_healthy after three, and link control queues a STATUS on the mask
+change. healthy_q also follows al_locked one cycle late, so at a loss of lock
+LOCAL_LANES falls a cycle after LANE_LOCK.
+
+Interrupts
+~~~~~~~~~~
+
+gfl_regs keeps the interrupt causes in two W1C registers and drives irq from a
+flop.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 16 60
+
+   * - Register
+     - Bits
+     - Holds
+   * - irq_status_q
+     - 8
+     - IRQ_STATUS, bit 2 rewritten every cycle
+   * - irq_enable_q
+     - 8
+     - IRQ_ENABLE
+   * - lane_irq_status_q
+     - 3 x NUM_LANES
+     - LANE_IRQ_STATUS, lock gained, lock lost and health changed, NUM_LANES
+       bits each from bit 0
+   * - lane_irq_enable_q
+     - 3 x NUM_LANES
+     - LANE_IRQ_ENABLE in the same packing
+   * - lane_locked_q, lane_healthy_q
+     - NUM_LANES each
+     - sts_lane_locked and sts_lane_healthy of the last cycle
+   * - irq_q
+     - 1
+     - irq
+
+The lane causes are the edges of sts_lane_locked (al_locked, LANE_LOCK) and
+sts_lane_healthy (ex_lane_healthy, LOCAL_LANES) against their copies of the
+last cycle. The other causes come from the event ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Bit
+     - Cause
+   * - 0
+     - ev_link_up
+   * - 1
+     - ev_link_down
+   * - 3
+     - ev_ack_err or either ev_seq_err
+   * - 4
+     - ev_ack_timeout
+   * - 5
+     - ev_nak_drop
+   * - 6
+     - either ev_crc_err
+   * - 7
+     - ev_lane_uncorr of a lane not in lane soft reset, as LANE_CNT_UNCORR
+       counts it
+
+The next value of every W1C bit is its value with the written ones cleared,
+ORed with its cause, so a cause wins over a clear in the same cycle. IRQ_STATUS
+bit 2 is loaded with the OR of the next LANE_IRQ_STATUS & LANE_IRQ_ENABLE, and
+irq_q with the OR of the next IRQ_STATUS & IRQ_ENABLE. Both therefore equal, in
+every cycle, the OR of the registers as they read in that cycle, and still leave
+from flops. The longest of these paths runs from a lane edge through the W1C
+merge and the 24-bit AND-OR into bit 2 and on through the 8-bit AND-OR into
+irq_q, about ten gates beside the APB address decode. With NUM_LANES below 8
+the read mux places the three fields at bits 0, 8 and 16, so the bits of
+missing lanes read 0 and ignore writes.
 
 RAMs and buffers
 ~~~~~~~~~~~~~~~~
