@@ -1,21 +1,37 @@
 // APB response, interrupt and configuration invariants of the register file
-module gfl_regs_checker (
-    input wire        clk,
-    input wire        rst_n,
-    input wire        psel,
-    input wire        penable,
-    input wire        pwrite,
-    input wire [31:0] prdata,
-    input wire        pready,
-    input wire        pslverr,
-    input wire        irq,
-    input wire [10:0] cfg_window,
-    input wire [11:0] cfg_marker_ivl,
-    input wire        addr_mapped,
-    input wire        reg_read_only,
-    input wire [ 3:0] irq_status_q,
-    input wire [ 3:0] irq_enable_q,
-    input wire [ 3:0] irq_event
+module gfl_regs_checker #(
+    parameter int NUM_LANES = 8
+) (
+    input wire                   clk,
+    input wire                   rst_n,
+    input wire                   psel,
+    input wire                   penable,
+    input wire                   pwrite,
+    input wire [           11:0] paddr,
+    input wire [           31:0] pwdata,
+    input wire [           31:0] prdata,
+    input wire                   pready,
+    input wire                   pslverr,
+    input wire                   irq,
+    input wire [           10:0] cfg_window,
+    input wire [           11:0] cfg_marker_ivl,
+    input wire [  NUM_LANES-1:0] cfg_lane_rst,
+    input wire                   addr_mapped,
+    input wire                   reg_read_only,
+    input wire [  NUM_LANES-1:0] sts_lane_locked,
+    input wire [  NUM_LANES-1:0] sts_lane_healthy,
+    input wire [  NUM_LANES-1:0] ev_lane_uncorr,
+    input wire                   ev_link_up,
+    input wire                   ev_link_down,
+    input wire                   ev_ack_err,
+    input wire [            1:0] ev_seq_err,
+    input wire                   ev_ack_timeout,
+    input wire                   ev_nak_drop,
+    input wire [            1:0] ev_crc_err,
+    input wire [            7:0] irq_status_q,
+    input wire [            7:0] irq_enable_q,
+    input wire [3*NUM_LANES-1:0] lane_irq_status_q,
+    input wire [3*NUM_LANES-1:0] lane_irq_enable_q
 );
 
   `include "gfl_defs.vh"
@@ -61,21 +77,126 @@ module gfl_regs_checker (
       setup && addr_mapped && !(pwrite && reg_read_only) |=> !pslverr)
   else $error("pslverr on a legal access");
 
-  // INTERRUPTS
-  assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status_q & irq_enable_q))
+  // INTERRUPT CAUSES
+  // Worked out here from the event ports and the lane status inputs. The lane
+  // causes are packed as the register keeps them, gained, lost and health
+  // changed, NUM_LANES bits each.
+  localparam int LANE_IRQ_N = 3 * NUM_LANES;
+
+  logic [NUM_LANES-1:0] locked_last;
+  logic [NUM_LANES-1:0] healthy_last;
+  logic [7:0] cause;
+  logic [LANE_IRQ_N-1:0] lane_cause;
+  logic [LANE_IRQ_N-1:0] lane_wdata;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      locked_last  <= '0;
+      healthy_last <= '0;
+    end else begin
+      locked_last  <= sts_lane_locked;
+      healthy_last <= sts_lane_healthy;
+    end
+  end
+
+  always_comb begin
+    cause = '0;
+    cause[GFL_IRQ_LINK_UP] = ev_link_up;
+    cause[GFL_IRQ_LINK_DOWN] = ev_link_down;
+    cause[GFL_IRQ_PROTOCOL] = ev_ack_err || ev_seq_err != 2'd0;
+    cause[GFL_IRQ_ACK_TIMEOUT] = ev_ack_timeout;
+    cause[GFL_IRQ_NAK_DROP] = ev_nak_drop;
+    cause[GFL_IRQ_CRC_ERR] = ev_crc_err != 2'd0;
+    cause[GFL_IRQ_UNCORR] = (ev_lane_uncorr & ~cfg_lane_rst) != '0;
+    lane_cause = {
+      sts_lane_healthy ^ healthy_last,
+      ~sts_lane_locked & locked_last,
+      sts_lane_locked & ~locked_last
+    };
+    lane_wdata = {
+      pwdata[GFL_LANE_IRQ_HEALTH_LSB+:NUM_LANES],
+      pwdata[GFL_LANE_IRQ_LOCK_LOST_LSB+:NUM_LANES],
+      pwdata[GFL_LANE_IRQ_LOCK_GAINED_LSB+:NUM_LANES]
+    };
+  end
+
+  wire [11:0] word = {paddr[11:2], 2'b00};
+  wire write = psel && penable && pready && pwrite;
+  wire [7:0] irq_clear = (write && word == GFL_REG_IRQ_STATUS) ? pwdata[7:0] : 8'd0;
+  wire [LANE_IRQ_N-1:0] lane_clear = (write && word == GFL_REG_LANE_IRQ_STATUS) ? lane_wdata : '0;
+  wire lane_pending = (lane_irq_status_q & lane_irq_enable_q) != '0;
+
+  // IRQ_STATUS
+  // Every bit but 2 is set by its cause, cleared by a W1C write only without a
+  // cause in the same cycle, and otherwise holds.
+  for (genvar b = 0; b < 8; b++) begin : g_irq_bit
+    if (b != GFL_IRQ_LANE) begin : g_cause
+      a_irq_cause_sets :
+      assert property (@(posedge clk) disable iff (!rst_n) cause[b] |=> irq_status_q[b])
+      else $error("IRQ_STATUS bit %0d not set by its cause", b);
+
+      a_irq_w1c_clears :
+      assert property (@(posedge clk) disable iff (!rst_n) irq_clear[b] && !cause[b] |=> !irq_status_q[b])
+      else $error("IRQ_STATUS bit %0d not cleared by a W1C write", b);
+
+      a_irq_holds :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !irq_clear[b] && !cause[b] |=> irq_status_q[b] == $past(
+          irq_status_q[b]
+      ))
+      else $error("IRQ_STATUS bit %0d changed with no cause and no W1C write", b);
+    end
+  end
+
+  a_irq_lane_level :
+  assert property (@(posedge clk) disable iff (!rst_n) irq_status_q[GFL_IRQ_LANE] == lane_pending)
+  else $error("IRQ_STATUS bit 2 differs from LANE_IRQ_STATUS & LANE_IRQ_ENABLE");
+
+  a_irq_level :
+  assert property (@(posedge clk) disable iff (!rst_n) irq == ((irq_status_q & irq_enable_q) != 8'd0))
   else $error("irq differs from IRQ_STATUS and IRQ_ENABLE");
 
-  assert property (@(posedge clk) disable iff (!rst_n) irq_event[GFL_IRQ_LINK_UP] |=> irq_status_q[GFL_IRQ_LINK_UP])
-  else $error("link-up event lost");
+  // LANE_IRQ_STATUS
+  for (genvar b = 0; b < LANE_IRQ_N; b++) begin : g_lane_bit
+    a_lane_cause_sets :
+    assert property (@(posedge clk) disable iff (!rst_n) lane_cause[b] |=> lane_irq_status_q[b])
+    else $error("LANE_IRQ_STATUS field bit %0d not set by its cause", b);
 
-  assert property (@(posedge clk) disable iff (!rst_n) irq_event[GFL_IRQ_LINK_DOWN] |=> irq_status_q[GFL_IRQ_LINK_DOWN])
-  else $error("link-down event lost");
+    a_lane_w1c_clears :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lane_clear[b] && !lane_cause[b] |=> !lane_irq_status_q[b])
+    else $error("LANE_IRQ_STATUS field bit %0d not cleared by a W1C write", b);
 
-  assert property (@(posedge clk) disable iff (!rst_n) irq_event[GFL_IRQ_LANE] |=> irq_status_q[GFL_IRQ_LANE])
-  else $error("lane lock event lost");
+    a_lane_holds :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !lane_clear[b] && !lane_cause[b] |=> lane_irq_status_q[b] == $past(
+        lane_irq_status_q[b]
+    ))
+    else $error("LANE_IRQ_STATUS field bit %0d changed with no cause and no W1C write", b);
+  end
 
-  assert property (@(posedge clk) disable iff (!rst_n) irq_event[GFL_IRQ_PROTOCOL] |=> irq_status_q[GFL_IRQ_PROTOCOL])
-  else $error("protocol error event lost");
+  // A read of either lane register returns the fields at bits 0, 8 and 16,
+  // and 0 in the bits of missing lanes.
+  function automatic logic [31:0] lane_word(logic [LANE_IRQ_N-1:0] fields);
+    lane_word = '0;
+    lane_word[GFL_LANE_IRQ_LOCK_GAINED_LSB+:NUM_LANES] = fields[0+:NUM_LANES];
+    lane_word[GFL_LANE_IRQ_LOCK_LOST_LSB+:NUM_LANES] = fields[NUM_LANES+:NUM_LANES];
+    lane_word[GFL_LANE_IRQ_HEALTH_LSB+:NUM_LANES] = fields[2*NUM_LANES+:NUM_LANES];
+  endfunction
+
+  a_lane_status_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      setup && !pwrite && word == GFL_REG_LANE_IRQ_STATUS |=> prdata == lane_word(
+      $past(lane_irq_status_q)
+  ))
+  else $error("LANE_IRQ_STATUS read 0x%08h", prdata);
+
+  a_lane_enable_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      setup && !pwrite && word == GFL_REG_LANE_IRQ_ENABLE |=> prdata == lane_word(
+      $past(lane_irq_enable_q)
+  ))
+  else $error("LANE_IRQ_ENABLE read 0x%08h", prdata);
 
   // CONFIGURATION
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -90,4 +211,4 @@ module gfl_regs_checker (
 
 endmodule
 
-bind gfl_regs gfl_regs_checker u_chk (.*);
+bind gfl_regs gfl_regs_checker #(.NUM_LANES(NUM_LANES)) u_chk (.*);
