@@ -673,9 +673,9 @@ Lane health
 gfl_rx_health keeps one health window per RX lane beside the lane ID logic.
 It takes the verdict of every codeword (dec_valid & dec_last) with dec_uncorr
 and dec_corr_count, the count gfl_regs adds to LANE_CNT_CORRECTED.
-al_ev_lock_loss marks a loss of lock by the receive rules, which the unit
-needs apart from al_locked because the unlock of a lane soft reset must not
-clear the health bit.
+al_ev_lock_loss marks a loss of lock by the receive rules, and cfg_lane_rst
+covers the unlock of a lane soft reset, so both clear the health bit while an
+unlock by rst_n leaves it set.
 
 .. list-table::
    :header-rows: 1
@@ -708,7 +708,9 @@ clear the health bit.
 
 Each lane takes, in this order of priority:
 
-* rst_n or cfg_lane_rst: the window and the run restart and the bit is set.
+* rst_n: the window and the run restart and the bit is set.
+* cfg_lane_rst: the window and the run restart and the bit clears, so the
+  lane counts HEALTH_CLEAN clean windows after it relocks.
 * al_locked low: the window is held restarted, and with al_ev_lock_loss the
   run restarts and the bit clears. Codewords that the decoder still sends
   after a loss of lock therefore count in no window.

@@ -100,7 +100,7 @@ module gfl_rx_health #(
           uncorr_q             <= {COUNT_W{1'b0}};
           bad_q                <= 1'b0;
           run_q                <= {RUN_W{1'b0}};
-          health_q[lane_index] <= 1'b1;
+          health_q[lane_index] <= 1'b0;
         end else if (!al_locked[lane_index]) begin
           codewords_q <= {COUNT_W{1'b0}};
           corr_q      <= {CORR_W{1'b0}};

@@ -56,10 +56,10 @@ module gfl_rx_health_checker #(
         corrected[l] <= 0;
         uncorrectable[l] <= 0;
         bad[l] <= 1'b0;
-        if (!rst_n || cfg_lane_rst[l]) begin
+        if (!rst_n) begin
           run[l] <= 0;
           expected[l] <= 1'b1;
-        end else if (al_ev_lock_loss[l]) begin
+        end else if (cfg_lane_rst[l] || al_ev_lock_loss[l]) begin
           run[l] <= 0;
           expected[l] <= 1'b0;
         end
@@ -105,13 +105,13 @@ module gfl_rx_health_checker #(
 
     a_rise_run_end :
     assert property (@(posedge clk) disable iff (!rst_n) !health_q[l] ##1 health_q[l] |-> $past(
-        cfg_lane_rst[l] || run_complete[l]
+        run_complete[l]
     ))
     else $error("lane %0d health bit set away from the end of its clean run", l);
 
-    a_lane_reset_sets :
-    assert property (@(posedge clk) disable iff (!rst_n) cfg_lane_rst[l] |=> health_q[l])
-    else $error("lane %0d health bit clear after a lane soft reset", l);
+    a_lane_reset_clears :
+    assert property (@(posedge clk) disable iff (!rst_n) cfg_lane_rst[l] |=> !health_q[l])
+    else $error("lane %0d health bit set after a lane soft reset", l);
 
     // HEALTHY LANE
     a_healthy_locked :
