@@ -46,8 +46,7 @@ module gfl_spray_ctrl #(
   localparam integer QUEUE_COUNT_W = 2;
   localparam [QUEUE_COUNT_W-1:0] QUEUE_DEPTH = 2;
   localparam integer INIT_FIELDS_W = 6;
-  localparam integer STATUS_FIELDS_W = GFL_STATUS_NUM_LSB + GFL_STATUS_NUM_W;
-  localparam integer STATUS_GAP_W = GFL_STATUS_NUM_LSB - 2 * GFL_STATUS_MASK_W;
+  localparam integer STATUS_FIELDS_W = GFL_STATUS_NUM_LSB + GFL_STATUS_NUM_W;  // number above both masks
 
   input wire clk;
   input wire rst_n;
@@ -203,7 +202,7 @@ module gfl_spray_ctrl #(
       init_fields_q <= {lc_init_sender_up, lc_init_echo_epoch, lc_init_echo_valid, lc_epoch};
     end
     if (status_pulse) begin
-      status_fields_q <= {lc_status_num, {STATUS_GAP_W{1'b0}}, ex_local_healthy, ex_local_locked};
+      status_fields_q <= {lc_status_num, ex_local_healthy, ex_local_locked};
     end
   end
 
