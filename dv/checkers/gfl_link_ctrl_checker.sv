@@ -13,6 +13,9 @@ module gfl_link_ctrl_checker (
     input wire       lc_init_send,
     input wire       lc_init_sender_up,
     input wire       lc_status_send,
+    input wire [15:0] lc_status_num,
+    input wire       lc_lanes_idle,
+    input wire       al_any_locked,
     input wire       lc_ev_link_up,
     input wire       lc_ev_link_down,
     input wire       lc_ev_reinit,
@@ -127,8 +130,45 @@ module gfl_link_ctrl_checker (
   else $error("RX INIT guard %s after %0d cycles in INIT, INIT_GUARD %0d",
               rx_guard_done_q ? "ended" : "still running", init_cycles, cfg_init_guard);
 
+  // STATUS NUMBERS
+  // The first STATUS after entering UP is 0 and each later one adds one
+  logic [15:0] status_expected;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      status_expected <= '0;
+    end else if (!lc_link_up) begin
+      status_expected <= '0;
+    end else if (lc_status_send) begin
+      status_expected <= status_expected + 16'd1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) lc_status_send |-> lc_status_num == status_expected)
+  else $error("STATUS number %0d where %0d is next", lc_status_num, status_expected);
+
+  // IDLE LANES
+  // lc_lanes_idle is high once the INIT_GUARD + 1 cycles before this one
+  // had no RX lane locked.
+  logic [20:0] unlocked_cycles;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unlocked_cycles <= '0;
+    end else if (al_any_locked) begin
+      unlocked_cycles <= '0;
+    end else if (unlocked_cycles != '1) begin
+      unlocked_cycles <= unlocked_cycles + 21'd1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lc_lanes_idle == (unlocked_cycles >= {1'b0, cfg_init_guard} + 21'd1))
+  else $error("lanes idle flag %0d after %0d cycles without a locked lane, INIT_GUARD %0d",
+              lc_lanes_idle, unlocked_cycles, cfg_init_guard);
+
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {lc_link_state, lc_flush, lc_epoch, lc_init_send, lc_status_send}
+      {lc_link_state, lc_flush, lc_epoch, lc_init_send, lc_status_send, lc_lanes_idle}
   ))
   else $error("unknown link control output");
 
