@@ -197,7 +197,8 @@ Peer acks, NAK records and lane status (gfl_rx_extract to the TX half)
 
 ex_peer_ack_valid[i] and ex_peer_ack carry the ack field of every good NULL,
 DATA, NAK or STATUS flit taken while UP with the current peer epoch, up to two
-per cycle. gfl_replay applies the ack rule to port 0 and then to port 1, so it
+per cycle. gfl_rx_check compares each DATA number with rs_expected beside the
+CRC check and takes neither the ack nor the mark of a window error. gfl_replay applies the ack rule to port 0 and then to port 1, so it
 takes the newest valid ack of the cycle whichever port holds it.
 ex_nak_rx_valid pulses for every good received NAK flit with its base and
 bitmap, and gfl_replay takes it with no ready.

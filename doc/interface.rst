@@ -1282,8 +1282,10 @@ covered by its mark. Every running lane forms a slot every 6 to 10 beats, so
 no mark falls far behind G.
 
 The RX keeps a mark P per receive lane. P moves to the number of a good first
-transmission (replay 0, duplicates included) or to the mark of a good NULL,
-NAK or STATUS, as the table above allows. It moves in the same cycle as the
+transmission (replay 0, duplicates included, window errors not) or to the
+mark of a good NULL, NAK or STATUS, as the table above allows. A window error
+moves no mark and carries no ack, because the distance to E that makes it one
+could otherwise move P past every number in flight. It moves in the same cycle as the
 DATA flits ahead of that flit on the same lane are entered. A lane is active
 while it is locked and has moved its mark since it locked and since the last
 flush. P is at or past a number S when (P - S) mod 4096 < 2048, so a mark

@@ -7,6 +7,7 @@ module gfl_rx_check (
     lc_peer_epoch,
     lc_peer_epoch_valid,
     lc_lanes_idle,
+    rs_expected,
     s1_valid,
     s1_flit,
     s1_lane,
@@ -46,6 +47,7 @@ module gfl_rx_check (
   input wire [GFL_EPOCH_W-1:0] lc_peer_epoch;
   input wire lc_peer_epoch_valid;
   input wire lc_lanes_idle;
+  input wire [GFL_SEQ_W-1:0] rs_expected;
   input wire [PORTS-1:0] s1_valid;
   input wire [PORTS*GFL_FLIT_W-1:0] s1_flit;
   input wire [PORTS*GFL_LANE_W-1:0] s1_lane;
@@ -121,11 +123,21 @@ module gfl_rx_check (
       assign good[port] = s1_valid[port] && crc_ok[port];
       assign current[port] = good[port] && link_ok && (flit_epoch == lc_peer_epoch);
 
+      // A DATA flit 1024 to 2047 ahead of E is a window error, which the
+      // resequencer drops, so its mark and ack are not taken either. Only a
+      // faulty peer sends one, and its mark would pass every number in flight.
+      // Only the window bits of the distance are read, the rest carry into them
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [GFL_SEQ_W-1:0] seq_ahead = flit[GFL_HDR_SEQ_LSB+:GFL_SEQ_W] - rs_expected;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire window_error = is_data && (seq_ahead[GFL_SEQ_W-1:GFL_WIN_IDX_W] == 2'b01);
+
       // Types 5 to 7 are dropped without effect while UP.
       assign take_data[port] = current[port] && is_data;
-      assign take_ack[port] = current[port] && (is_null || is_data || is_nak || is_status);
+      assign take_ack[port] = current[port] && !window_error &&
+          (is_null || is_data || is_nak || is_status);
       assign ack_strict[port] = is_data || is_nak;
-      assign take_mark[port] = current[port] &&
+      assign take_mark[port] = current[port] && !window_error &&
           (is_null || (is_data && !replay) || is_nak || is_status);
       assign take_nak[port] = current[port] && is_nak;
       assign take_init[port] = good[port] && is_init && !lc_flush;

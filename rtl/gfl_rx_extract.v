@@ -183,6 +183,7 @@ module gfl_rx_extract #(
       .lc_peer_epoch        (lc_peer_epoch),
       .lc_peer_epoch_valid  (lc_peer_epoch_valid),
       .lc_lanes_idle        (lc_lanes_idle),
+      .rs_expected          (rs_expected),
       .s1_valid             (s1_valid),
       .s1_flit              (s1_flit),
       .s1_lane              (s1_lane),
