@@ -16,8 +16,8 @@ package gfl_tb_pkg;
   `include "gfl_tb_tests.svh"
   `include "gfl_tb_tests_selective.svh"
   `include "gfl_tb_tests_cover.svh"
-  `include "gfl_tb_tests_model2.svh"
-  `include "gfl_tb_tests_review3.svh"
-  `include "gfl_tb_tests_mutkill.svh"
-  `include "gfl_tb_tests_mutkill2.svh"
+  `include "gfl_tb_tests_goodput.svh"
+  `include "gfl_tb_tests_replay.svh"
+  `include "gfl_tb_tests_lanes.svh"
+  `include "gfl_tb_tests_reset.svh"
 endpackage

@@ -118,60 +118,9 @@ class gfl_hook_ack_in_nak extends gfl_hook_select;
   endfunction
 endclass
 
-// Checks that no lane sends two flits of one kind in consecutive slots, the
-// kinds being DATA of each bank and NAK, and spoils like its parent. INIT is
-// counted but may repeat, because a side in INIT fills every empty slot with
-// one and the RX merge pairs INIT flits.
-class gfl_hook_alternation extends gfl_hook_select;
-  int last_kind[2][8];
-  int last_count[2][8];
-  int repeats;
-  longint kinds_seen[2][6];
-
-  function new(int dir);
-    super.new(dir);
-    foreach (last_kind[d, l]) begin
-      last_kind[d][l] = -1;
-      last_count[d][l] = -1;
-    end
-  endfunction
-
-  static function int kind_of(gfl_ref_flit_t flit);
-    case (flit.ftype)
-      GFL_TYPE_DATA: return int'(flit.seq[1:0]);
-      GFL_TYPE_NAK: return 4;
-      GFL_TYPE_INIT: return 5;
-      default: return -1;
-    endcase
-  endfunction
-
-  virtual function bit want_destroy(gfl_lane_model lane, ref gfl_ref_flit_t flits[$]);
-    int d = lane.dir;
-    int l = lane.lane;
-    if (flits.size() == 0) return super.want_destroy(lane, flits);
-
-    // A restarted lane begins a new slot sequence
-    if (flits[0].cw_count != (last_count[d][l] + 1) % 4096) last_kind[d][l] = -1;
-    last_count[d][l] = flits[0].cw_count;
-    foreach (flits[k]) begin
-      int kind = kind_of(flits[k]);
-      if (kind >= 0) kinds_seen[d][kind]++;
-      if (kind >= 0 && kind != 5 && kind == last_kind[d][l]) begin
-        repeats++;
-        if (repeats <= 5) begin
-          lane.env.error($sformatf("%s: count %0d slot %0d repeats the kind of the slot before (type %0d seq %0d)",
-                                   lane.name, flits[k].cw_count, flits[k].slot, flits[k].ftype, flits[k].seq));
-        end
-      end
-      last_kind[d][l] = kind;
-    end
-    return super.want_destroy(lane, flits);
-  endfunction
-endclass
-
-// Tests for the cover points the suite missed and for the replay pipeline
-// model's counterexamples (Design review, rows 31 to 34)
-class gfl_review3_tests extends gfl_model2_tests;
+// Replay pipeline cases: CRC errors, acks meeting NAKs, ack timeouts and
+// the rechecks of waiting reads (Design review, rows 31 to 34)
+class gfl_replay_tests extends gfl_goodput_tests;
   // Cycle each number of A's direction was accepted and first covered by an
   // ack arriving at A, from the monitor
   longint accept_at[longint];
@@ -196,7 +145,6 @@ class gfl_review3_tests extends gfl_model2_tests;
       "top_recheck_waiting": test_recheck_waiting();
       "top_ready_sees_beat": test_ready_sees_beat();
       "top_clear_delayed": test_clear_delayed();
-      "top_rx_queue_stress": test_rx_queue_stress();
       default: found = 1'b0;
     endcase
   endtask
@@ -635,76 +583,6 @@ class gfl_review3_tests extends gfl_model2_tests;
     expect_crc_errors(1, 0);
     expect_timeouts(64);
     void'(env.model[0].check_replayed());
-  endtask
-
-  // RX LANE QUEUES
-  // Flits the merge cannot pair, on every lane and under 48 beats of skew:
-  // INIT at INIT_PERIOD 1 through a long bring-up, then NAK bursts and
-  // replays of numbers lost on one lane. a_no_overflow in the extractor's
-  // checker watches the queues.
-  task test_rx_queue_stress();
-    gfl_hook_alternation hook = new(0);
-    longint held_e;
-    longint first_loss;
-    longint up_cycle;
-    env.watchdog_limit = 300000;
-    env.init_period = 1;
-    env.init_guard = 5000;
-    random_skew(48);
-    env.hook = hook;
-
-    // Both ends are held DOWN while they are programmed, so that INIT_PERIOD
-    // 1 applies from the first INIT of the bring-up
-    env.phase = "bring-up";
-    while (env.reset_hold[0] > 0 || env.reset_hold[1] > 0) env.clocks(1);
-    env.clocks(4);
-    fork
-      env.write(0, GFL_REG_LINK_CTRL, 1, GFL_APB_ACT_SOFT_RESET, 1);
-      env.write(1, GFL_REG_LINK_CTRL, 1, GFL_APB_ACT_SOFT_RESET, 1);
-    join
-    env.program_both();
-    fork
-      env.write(0, GFL_REG_LINK_CTRL, 0, GFL_APB_ACT_SOFT_RESET, 0);
-      env.write(1, GFL_REG_LINK_CTRL, 0, GFL_APB_ACT_SOFT_RESET, 0);
-    join
-    env.wait_up(80000, up_cycle);
-    $display("INFO link up at cycle %0d", up_cycle);
-    for (int d = 0; d < 2; d++) begin
-      $display("INFO %s: %0d INIT flits during bring-up", env.model[d].name, hook.kinds_seen[d][5]);
-      if (hook.kinds_seen[d][5] < 500) env.error($sformatf("%s: only %0d INIT flits during bring-up",
-                                                            env.model[d].name, hook.kinds_seen[d][5]));
-    end
-
-    env.nak_period = 4;
-    fork
-      env.write(0, GFL_REG_NAK_PERIOD, env.nak_period);
-      env.write(1, GFL_REG_NAK_PERIOD, env.nak_period);
-    join
-    env.clear_counters();
-    full_load();
-    hook.data_quota[3] = 6;
-    start_traffic(6000, 2000);
-    wait_delivered_past(0, 1500, 30000);
-    stall_far_client(held_e);
-    first_loss = env.model[0].highest_accepted + 40;
-    for (int k = 0; k < 8; k++) begin
-      hook.targets.push_back(first_loss + 9 * k);
-      hook.targets.push_back(first_loss + 300 + 9 * k);
-    end
-    env.clocks(1500);
-    env.sink[1].hold_low = 1'b0;
-    finish_traffic(1'b0, 150000);
-    expect_spoiled(hook, 16, "sixteen chosen flits and six codewords of lane 3");
-    $display("INFO NAK flits on the lanes: %0d from B, %0d from A", hook.kinds_seen[1][4], hook.kinds_seen[0][4]);
-    if (hook.kinds_seen[1][4] < 100) env.error($sformatf("only %0d NAK flits from B", hook.kinds_seen[1][4]));
-    void'(env.model[0].check_replayed());
-    for (int id = 0; id < 2; id++) begin
-      longint dups = env.model[1-id].expected_dups();
-      env.compare(id, "CNT_DUP", env.link_count[id][9], dups, dups);
-      env.compare(id, "CNT_ACK_ERR", env.link_count[id][11], 0, 0);
-      env.compare(id, "CNT_CRC_ERR", env.link_count[id][7], 0, 0);
-      env.compare(id, "CNT_REINIT", env.link_count[id][12], 0, 0);
-    end
   endtask
 
 endclass
