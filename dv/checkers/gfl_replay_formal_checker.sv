@@ -134,6 +134,12 @@ module gfl_replay_formal_checker (
   assign rp_flit[0] = rb_rp_flit[0+:FLIT_W];
   assign rp_flit[1] = rb_rp_flit[FLIT_W+:FLIT_W];
 
+  // The properties read the reference through these wires, so a simulator
+  // samples the looked-up entries instead of the whole array.
+  wire [FLIT_W-1:0] first_flit[2];
+  assign first_flit[0] = first_flit_q[rp_seq[0]];
+  assign first_flit[1] = first_flit_q[rp_seq[1]];
+
   a_formal_offer_pair :
   assert property (@(posedge clk) disable iff (!rst_n) rb_rp_valid[1] |-> rb_rp_valid[0]);
 
@@ -146,12 +152,12 @@ module gfl_replay_formal_checker (
   a_formal_offer_data0 :
   assert property (@(posedge clk) disable iff (!rst_n)
       rb_rp_valid[0] && written_q[rp_seq[0]] && !again_q[rp_seq[0]] |->
-      rp_flit[0] == first_flit_q[rp_seq[0]]);
+      rp_flit[0] == first_flit[0]);
 
   a_formal_offer_data1 :
   assert property (@(posedge clk) disable iff (!rst_n)
       rb_rp_valid[1] && written_q[rp_seq[1]] && !again_q[rp_seq[1]] |->
-      rp_flit[1] == first_flit_q[rp_seq[1]]);
+      rp_flit[1] == first_flit[1]);
 
   // READ SLOTS
   // A read finds its slot holding its own number, with no write in its bank

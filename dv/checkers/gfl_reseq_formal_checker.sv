@@ -112,17 +112,23 @@ module gfl_reseq_formal_checker (
   end
 
   // RELEASE ORDER
+  // The properties read the reference payloads through these wires, so a
+  // simulator samples two words per cycle instead of the whole array.
+  wire [PAYLOAD_W-1:0] next_data[2];
+  assign next_data[0] = data_q[next_q];
+  assign next_data[1] = data_q[next1];
+
   a_formal_release_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       checked |-> held_q[next_q] && (!two || held_q[next1]));
 
   a_formal_release_data0 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      checked |-> m_axis_tdata[0+:PAYLOAD_W] == data_q[next_q]);
+      checked |-> m_axis_tdata[0+:PAYLOAD_W] == next_data[0]);
 
   a_formal_release_data1 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      checked && two |-> m_axis_tdata[PAYLOAD_W+:PAYLOAD_W] == data_q[next1]);
+      checked && two |-> m_axis_tdata[PAYLOAD_W+:PAYLOAD_W] == next_data[1]);
 
   a_formal_user :
   assert property (@(posedge clk) disable iff (!rst_n)

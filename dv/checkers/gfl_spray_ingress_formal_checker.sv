@@ -58,6 +58,15 @@ module gfl_spray_ingress_formal_checker (
   end
 
   // NEW-FLIT BUFFER
+  // The properties read the reference payloads through these wires, so a
+  // simulator samples four words per cycle instead of the whole array.
+  wire [PAYLOAD_W-1:0] dispatched_payload[2];
+  wire [PAYLOAD_W-1:0] stored_payload[2];
+  assign dispatched_payload[0] = payload_q[dispatched_q];
+  assign dispatched_payload[1] = payload_q[dispatched_q+12'd1];
+  assign stored_payload[0] = payload_q[stored_q];
+  assign stored_payload[1] = payload_q[stored_q+12'd1];
+
   a_formal_room :
   assert property (@(posedge clk) disable iff (!rst_n) new_count <= 4'd8);
 
@@ -67,12 +76,12 @@ module gfl_spray_ingress_formal_checker (
   a_formal_order0 :
   assert property (@(posedge clk) disable iff (!rst_n)
       new_count != 4'd0 |-> new_flit[11:0] == dispatched_q &&
-      new_flit[PAYLOAD_LSB+:PAYLOAD_W] == payload_q[dispatched_q]);
+      new_flit[PAYLOAD_LSB+:PAYLOAD_W] == dispatched_payload[0]);
 
   a_formal_order1 :
   assert property (@(posedge clk) disable iff (!rst_n)
       new_count >= 4'd2 |-> new_flit[1024+:12] == dispatched_q + 12'd1 &&
-      new_flit[1024+PAYLOAD_LSB+:PAYLOAD_W] == payload_q[dispatched_q+12'd1]);
+      new_flit[1024+PAYLOAD_LSB+:PAYLOAD_W] == dispatched_payload[1]);
 
   // REPLAY BUFFER WRITES
   a_formal_store_pair :
@@ -81,12 +90,12 @@ module gfl_spray_ingress_formal_checker (
   a_formal_store0 :
   assert property (@(posedge clk) disable iff (!rst_n)
       sp_rb_wr_valid[0] |-> sp_rb_wr_seq[11:0] == stored_q &&
-      sp_rb_wr_flit[PAYLOAD_LSB+:PAYLOAD_W] == payload_q[stored_q]);
+      sp_rb_wr_flit[PAYLOAD_LSB+:PAYLOAD_W] == stored_payload[0]);
 
   a_formal_store1 :
   assert property (@(posedge clk) disable iff (!rst_n)
       sp_rb_wr_valid[1] |-> sp_rb_wr_seq[23:12] == stored_q + 12'd1 &&
-      sp_rb_wr_flit[1024+PAYLOAD_LSB+:PAYLOAD_W] == payload_q[stored_q+12'd1]);
+      sp_rb_wr_flit[1024+PAYLOAD_LSB+:PAYLOAD_W] == stored_payload[1]);
 
   a_formal_flush_store :
   assert property (@(posedge clk) disable iff (!rst_n) lc_flush |-> sp_rb_wr_valid == 2'b00);
