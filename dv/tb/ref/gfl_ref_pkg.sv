@@ -261,15 +261,18 @@ package gfl_ref_pkg;
     endfunction
 
     // FLIT
+    // Formatted only for a flit that breaks a rule, since every flit passes here
+    local function string place(int count, int slot);
+      return $sformatf("count %0d slot %0d", count, slot);
+    endfunction
+
     local function void take_flit(bit [GFL_FLIT_W-1:0] flit, int slot, int count, bit slot_valid);
       gfl_ref_flit_t record;
       bit [GFL_PAYLOAD_W-1:0] payload;
       bit [GFL_PAYLOAD_W-1:0] allowed;
       longint cycle;
-      string where;
 
       cycle = beat_cycles[(slot * GFL_FLIT_W + GFL_FLIT_W - 1) / GFL_BEAT_W];
-      where = $sformatf("count %0d slot %0d", count, slot);
       payload = flit[GFL_PAYLOAD_LSB+:GFL_PAYLOAD_W];
 
       record.lane = lane;
@@ -285,14 +288,14 @@ package gfl_ref_pkg;
       record.slot_valid = slot_valid;
       record.cycle = cycle;
 
-      if (!record.crc_ok) flag("crc", where, cycle);
+      if (!record.crc_ok) flag("crc", place(count, slot), cycle);
       if (record.ftype > GFL_TYPE_INIT) begin
-        flag("type", $sformatf("%s: type %0d", where, record.ftype), cycle);
+        flag("type", $sformatf("%s: type %0d", place(count, slot), record.ftype), cycle);
       end else if (slot_valid != gfl_ref_type_valid(record.ftype)) begin
-        flag("slot_valid", $sformatf("%s: type %0d with slot-valid %0d", where, record.ftype,
+        flag("slot_valid", $sformatf("%s: type %0d with slot-valid %0d", place(count, slot), record.ftype,
                                      slot_valid), cycle);
       end
-      if (flit[GFL_HDR_RSVD_LSB+:2] != 2'b00) flag("reserved", where, cycle);
+      if (flit[GFL_HDR_RSVD_LSB+:2] != 2'b00) flag("reserved", place(count, slot), cycle);
 
       // Payload bits each type may set
       allowed = '1;
@@ -315,12 +318,12 @@ package gfl_ref_pkg;
         default: ;
       endcase
       if ((payload & ~allowed) != '0) begin
-        flag("payload", $sformatf("%s: type %0d sets payload bits it does not own", where,
+        flag("payload", $sformatf("%s: type %0d sets payload bits it does not own", place(count, slot),
                                   record.ftype), cycle);
       end
       if (record.ftype == GFL_TYPE_NAK && int'(payload[GFL_NAK_BASE_LSB+:GFL_SEQ_W]) % GFL_NAK_ALIGN != 0)
       begin
-        flag("payload", $sformatf("%s: NAK base %0d not a multiple of %0d", where,
+        flag("payload", $sformatf("%s: NAK base %0d not a multiple of %0d", place(count, slot),
                                   payload[GFL_NAK_BASE_LSB+:GFL_SEQ_W], GFL_NAK_ALIGN), cycle);
       end
 
