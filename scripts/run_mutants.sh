@@ -70,7 +70,11 @@ run_schema() {
     echo "$id: no test named $test"
     return
   fi
-  timeout "$limit" "$schema/build/tb/Vtb_top" $VRUN +test="$test" +seed=1 +mutant="$number" >"$log" 2>&1
+  # A mutant run ends at the first error the testbench reports. The check run
+  # with mutant 0 goes to the end, as in make test.
+  local stop=+stop_on_error
+  [ "$id" = schema ] && stop=
+  timeout "$limit" "$schema/build/tb/Vtb_top" $VRUN +test="$test" +seed=1 +mutant="$number" $stop >"$log" 2>&1
   local rc=$?
   if [ "$rc" -eq 124 ]; then
     result=TIMEOUT
@@ -147,7 +151,7 @@ if [ -n "$schema_pid" ] && wait "$schema_pid"; then
     awk -F'\t' '$4 == "OK" {print $1; print $2; print $3}' "$work/schema.rows" | tr '\n' '\0'
     # tests added for a row run beside its table test
     awk -F'\t' 'NR == FNR { if ($1 !~ /^#/ && NF >= 2) extra[$1] = extra[$1] " " $2; next }
-      $4 == "OK" && ($1 in extra) { n = split(extra[$1], list, " "); for (i = 1; i <= n; i++) { print $1; print $2; print list[i] } }' \
+      $4 == "OK" && ($1 in extra) { n = split(extra[$1], list, " "); for (i = 1; i <= n; i++) if (list[i] != $3) { print $1; print $2; print list[i] } }' \
       "$added" "$work/schema.rows" | tr '\n' '\0'
   } | xargs -0 -r -n 3 -P "$jobs" bash -c 'run_schema "$@"' _
   # a row is killed when any of its tests fails

@@ -19,6 +19,7 @@ class gfl_tb_env;
   string errors[$];
   int error_count;
   bit quiet;
+  bit stop_on_error;  // +stop_on_error ends the run at the first error
 
   gfl_axis_source source[2];
   gfl_axis_sink sink[2];
@@ -92,6 +93,7 @@ class gfl_tb_env;
     vif[1] = port_b;
     if (!$value$plusargs("test=%s", test_name)) test_name = "top_traffic_pam4x8";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    stop_on_error = $test$plusargs("stop_on_error");
     watchdog_limit = 400000;
     phase = "start";
     hook = new();
@@ -161,6 +163,10 @@ class gfl_tb_env;
     error_count++;
     if (errors.size() < 1) errors.push_back($sformatf("cycle %0d: %s", cycle, message));
     if (error_count <= 30) $display("ERROR cycle %0d: %s", cycle, message);
+    if (stop_on_error) begin
+      $display("TEST FAILED: %s (stopped at the first error)", errors[0]);
+      $finish;
+    end
   endfunction
 
   function void report_state();
