@@ -1350,9 +1350,9 @@ Mutants
 -------
 
 dv/mutants/mutants.tsv holds one-line faults drawn in the RTL, each with the
-line's old and new text and the test that must fail on it
-(dv/mutants/unit_tests.tsv names that test for each unit). make mutants runs
-every row. A row is killed when its test fails, and the testbench's cycle
+line's old and new text and the test that must fail on it. A row is drawn with
+its unit's test from dv/mutants/unit_tests.tsv, and we then set its test to the
+shortest test known to kill it. make mutants runs every row. A row is killed when its test fails, and the testbench's cycle
 watchdog counts as a failure. A run that passes, a build error, a wall-clock
 time-out (MUTANT_TIMEOUT, 1800 s by default) or a line that no longer holds the
 old text leaves the row not killed, and the target then fails unless
@@ -1371,6 +1371,14 @@ and every row then runs its test on seed 1 with its own +mutant value, JOBS
 runs at a time.
 top_traffic_pam4x8 also runs with +mutant=0 and must pass, so a schema that
 breaks the design fails the target. The shipped RTL has no selector.
+
+A row's run is given +stop_on_error, so the testbench ends it with TEST FAILED
+at the first error it reports. A failed assertion of a bound checker already
+ends a run, since Verilator stops at its first error by default
+(+verilator+error+limit). A killed row therefore costs only the cycles up to
+its first error, and a surviving row runs its test to the end. The check run
+with +mutant=0 has no such switch. A test in dv/mutants/added_tests.tsv that
+is already the row's own test is not run twice.
 
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
@@ -1477,8 +1485,10 @@ The reasons for the waived rows are in dv/mutants/waived.tsv. M26 and M32
 are proved equivalent by eqy, and M13 was judged equivalent by reasoning
 only.
 
-Five rows that survived their table tests are killed by tests added for them,
-and two more now fail their table tests on a bound checker rule.
+Five rows that survived their first table tests are killed by tests added for
+them, and two more now fail their table tests on a bound checker rule. The
+added test is now the table test of M04, M24, M27 and M34, which no longer run
+the test they survived.
 
 .. list-table::
    :header-rows: 1
