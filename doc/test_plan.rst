@@ -155,6 +155,32 @@ random skew up to 48 beats, and the directed ones run without skew.
 Top-level tests
 ---------------
 
+Each test is a task of a class in dv/tb, and each class extends the one
+before it and adds its test names to run_more. tb_top builds the last class of
+the chain. The files are grouped by what their tests check:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - File
+     - Tests
+   * - gfl_tb_tests.svh
+     - traffic, errors, resets, lane removal, latency and goodput of the
+       first release
+   * - gfl_tb_tests_selective.svh
+     - selective replay, NAK loss and lane changes under traffic
+   * - gfl_tb_tests_cover.svh
+     - cover points the other tests leave open
+   * - gfl_tb_tests_goodput.svh
+     - goodput at 1 us and 2 us of lane round trip
+   * - gfl_tb_tests_replay.svh
+     - CRC errors, acks meeting NAKs, ack timeouts and waiting reads
+   * - gfl_tb_tests_lanes.svh
+     - RX lane queues and lane shares by rate
+   * - gfl_tb_tests_reset.svh
+     - resets of one end, interrupts after reset and re-initializations
+
 .. list-table::
    :header-rows: 1
    :widths: 22 5 40 33
