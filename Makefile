@@ -7,8 +7,12 @@ VERILATOR ?= verilator
 PYTHON ?= python3
 
 # Verilator settings shared by every testbench
+# The per-cycle code is compiled at -O1 and the run-once code (constructors,
+# initial values, coverage tables) at -O0. The run-once code is over a quarter
+# of the C++ of the top-level build and gains nothing from optimization.
+VMAKEFLAGS := OPT_FAST=-O1 OPT_SLOW=-O0
 VFLAGS := --binary --timing --assert -O2 -Wno-fatal --x-initial unique --x-assign unique \
-	-Wno-UNUSEDPARAM -Wno-UNOPTFLAT -CFLAGS -O1 +incdir+rtl/include
+	-Wno-UNUSEDPARAM -Wno-UNOPTFLAT $(addprefix -MAKEFLAGS ,$(VMAKEFLAGS)) +incdir+rtl/include
 VRUN := +verilator+rand+reset+2
 
 # Every testbench is built with line, branch and user coverage, so the runs of
@@ -19,8 +23,10 @@ VFLAGS += --coverage-line --coverage-user
 endif
 COV_DIR := $(BUILD)/coverage
 
-# Each area adds its test names to TESTS and its own rules
+# Each area adds its test names to TESTS and its own rules, and names its
+# longest tests in LONG_TESTS, which are started first
 TESTS :=
+LONG_TESTS :=
 LINT_BUILDS := rtl/gfl_top.f
 
 -include $(sort $(wildcard dv/*/tests.mk))
@@ -52,7 +58,7 @@ lint:
 test-runs:
 	@mkdir -p $(BUILD)/results $(COV_DIR)
 	@rm -f $(BUILD)/results/* $(COV_DIR)/*.dat
-	-@$(MAKE) -k -j$(JOBS) --no-print-directory $(TESTS)
+	-@$(MAKE) -k -j$(JOBS) --no-print-directory $(filter $(LONG_TESTS),$(TESTS)) $(filter-out $(LONG_TESTS),$(TESTS))
 
 test: test-runs
 	@scripts/summary.sh $(BUILD)/results $(TESTS)

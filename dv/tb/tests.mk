@@ -80,9 +80,17 @@ TOP_TESTS := \
 	top_nak_queue_reinit
 
 TESTS += $(TOP_TESTS)
+LONG_TESTS += top_goodput top_goodput_rt1 top_goodput_rt2 top_goodput_mix top_latency top_reinit_errors \
+	top_reinit_traffic
 
 # Each compiler job of this build takes about 2.5 GB, so at most four run at once
 TOP_BUILD_JOBS ?= $(shell n=$(JOBS); [ $$n -gt 4 ] && n=4; echo $$n)
+
+# The C++ is concatenated into TOP_BUILD_GROUPS files per kind, whatever the
+# job count, so one job never compiles more than a quarter of the model.
+# Verilator is run first and the C++ compiled after it exits, because
+# verilator_bin holds about 1.7 GB for as long as it waits on its own build.
+TOP_BUILD_GROUPS ?= 4
 
 # Every test runs on seed 1 unless TOP_SEED is given
 TOP_SEED ?= 1
@@ -91,8 +99,9 @@ TOP_VFLAGS ?=
 $(TOP_TB): $(TOP_REF_SOURCES) $(TOP_TB_SOURCES) $(wildcard dv/tb/*.svh) $(TOP_CHECKERS) $(TOP_RTL) \
 	  $(wildcard rtl/include/*.vh) rtl/gfl_top.f
 	@mkdir -p $(TOP_BUILD)
-	$(VERILATOR) $(VFLAGS) --build-jobs $(TOP_BUILD_JOBS) -Mdir $(TOP_BUILD) --top-module tb_top +incdir+dv/tb $(TOP_VFLAGS) \
+	$(VERILATOR) $(filter-out --binary,$(VFLAGS)) --main --exe --output-groups $(TOP_BUILD_GROUPS) -Mdir $(TOP_BUILD) --top-module tb_top +incdir+dv/tb $(TOP_VFLAGS) \
 	  -f rtl/gfl_top.f $(TOP_REF_SOURCES) $(TOP_CHECKERS) $(TOP_TB_SOURCES) -LDFLAGS -lz
+	$(MAKE) --no-print-directory -C $(TOP_BUILD) -f Vtb_top.mk -j$(TOP_BUILD_JOBS) $(VMAKEFLAGS) Vtb_top
 
 $(TOP_TESTS): $(TOP_TB)
 	@scripts/run_one.sh $@ $(TOP_TB) $(VRUN) +test=$@ +seed=$(TOP_SEED)
