@@ -9,7 +9,8 @@ FORMAL_PROOFS := \
 	spray_lane \
 	spray_ingress \
 	rs_dec \
-	replay
+	replay \
+	replay_nak
 
 .PHONY: formal
 

@@ -218,6 +218,34 @@ module gfl_replay_formal (
     end
   end
 
+  // CANDIDATE CHECK
+  // A candidate is read only while it is in [O, N), with O after this cycle's
+  // acks and N as it stands, and its holdoff bit is clear. One that fails the
+  // check is skipped without a read, and one that passes is never dropped.
+  reg cand_issue_q;
+  reg cand_skip_q;
+  reg cand_wait_q;
+  reg [SEQ_W-1:0] cand_seq_q;
+  reg [SEQ_W-1:0] cand_next_q;
+  reg cand_held_q;
+  always @(posedge clk) begin
+    cand_issue_q <= rst_n && !lc_flush && u_replay.cand_issue;
+    cand_skip_q  <= rst_n && !lc_flush && u_replay.cand_done && !u_replay.cand_issue;
+    cand_wait_q  <= rst_n && !lc_flush && u_replay.cand_valid && !u_replay.cand_done;
+    cand_seq_q   <= u_replay.cand_seq;
+    cand_next_q  <= sp_next_seq;
+    cand_held_q  <= u_replay.held[u_replay.cand_seq[GFL_WIN_IDX_W-1:0]];
+  end
+
+  wire cand_live = cand_seq_q - rb_oldest < cand_next_q - rb_oldest;
+
+  always @(posedge clk) begin
+    if (started_q && rst_n) begin
+      if (cand_issue_q || cand_wait_q) assert (cand_live && !cand_held_q);
+      if (cand_skip_q) assert (!cand_live || cand_held_q);
+    end
+  end
+
   // HELPER INVARIANTS
   // These tie the reference to the unit's own state so that induction closes.
   // They name internal registers and are not part of the checked behaviour.

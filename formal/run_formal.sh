@@ -11,7 +11,7 @@ for tool in sby yosys yosys-abc yosys-smtbmc yices-smt2 bitwuzla python3; do
   fi
 done
 
-for profile in small narrow decoder replay_narrow; do
+for profile in small narrow decoder replay_narrow nak_scan; do
   mkdir -p "$build/$profile"
   python3 formal/small_defs.py $profile rtl/include/gfl_defs.vh "$build/$profile/gfl_defs.vh" || exit 1
 done

@@ -32,6 +32,15 @@ PROFILES = {
         "GFL_NAK_MAP_W": "8",
         "GFL_TIMER_W": "3",
     },
+    "nak_scan": {
+        "GFL_SEQ_W": "10",
+        "GFL_SEQ_SPACE": "1024",
+        "GFL_WINDOW_MAX": "128",
+        "GFL_WINDOW_W": "8",
+        "GFL_WIN_IDX_W": "7",
+        "GFL_SEQ_NONE": "10'h3ff",
+        "GFL_NAK_MAP_W": "64",
+    },
     "decoder": {
         "GFL_BEAT_W": "24",
         "GFL_PAR_SYMS": "4",
