@@ -642,9 +642,10 @@ ends undecided, gives no result within 600 s or cannot start because a tool is
 missing fails the target. Each harness in formal/ wraps one unit, limits its
 inputs to what the neighbouring units guarantee and holds its properties under
 FORMAL. The same properties are written as concurrent assertions in the
-dv/checkers/gfl_*_formal_checker.sv files, which the top-level testbench binds
-at full size, so that the input limits the proofs assume are also checked
-there against the real neighbours.
+dv/checkers/gfl_*_formal_checker.sv files, and those of replay_nak and of the
+replay candidate check in dv/checkers/gfl_replay_nak_checker.sv. The
+top-level testbench binds them at full size, so that the input limits the
+proofs assume are also checked there against the real neighbours.
 
 Sizes and data
 ~~~~~~~~~~~~~~
@@ -670,6 +671,13 @@ the build folder with a few constants reduced, and no other change.
   queue and scan are replaced by a stand-in (formal/gfl_replay_nak_open.v)
   that passes free inputs through as the candidate, so the proof holds for
   any number the scan offers in any cycle.
+* The NAK record proof (replay_nak) proves gfl_replay_nak alone with 10-bit
+  numbers, a 128-number window and 64-bit NAK maps, so two groups of 32 as
+  the scan's two levels need. O, N, the holdoff bits and the acceptance of
+  each candidate are free in every cycle, with N - O at most the window and
+  every base a multiple of 32. The unit's constant for the span of a map
+  stays 512, which at these sizes gives the same mask, because a base more
+  than 64 behind O leaves no map bit in [O, N) either way.
 * The lane queue proof runs at full size.
 
 Data is followed by marking it. Every payload carries its own number (or, in
@@ -759,15 +767,39 @@ Proofs
        written once since the flush, exactly that flit. Port 1 is offered only
        with port 0. Every replay buffer read is made outside a flush, finds its
        slot last written with its own number in this session, and meets no
-       write in its bank in the same cycle.
+       write in its bank in the same cycle. A candidate is read only while it
+       is in [O, N), with O after the acks of that cycle and N as it stands,
+       and its holdoff bit is clear. A candidate that fails this check is
+       skipped without a read, and one that passes is read or waits.
      - smtbmc (bitwuzla), k-induction, k = 4
      - 8 s
+   * - replay_nak
+     - A NAK is dropped exactly when it finds 4 records queued, and a record
+       is never loaded from an empty queue. Each loaded record offers exactly
+       the numbers of its map that were in [O, N) and not held off in the
+       cycle it was loaded, each once, lowest map position first, one in
+       every cycle the candidate register is free. A record loads only once
+       every number of the last one has been taken, and no later than the
+       cycle in which its last number is taken. An offered candidate stays
+       unchanged until it is accepted, and nothing is offered in the cycle
+       after a flush. The records are checked against a reference queue of
+       the arrivals, so a record that is lost, repeated or loaded out of
+       order shows as a wrong offer.
+     - smtbmc (bitwuzla), k-induction, k = 4
+     - 15 s
 
 We ran the resequencer and replay proofs once against faults made by hand in
 a copy of the RTL, and each run failed. The resequencer proof fails when a
 client beat may load at the edge where a flush starts. The replay proof fails
 when a read ignores a write to its bank, when an ack one past N - 1 is taken,
-and when a NAK candidate equal to N is read.
+and when a NAK candidate equal to N is read. The candidate check fails when
+the holdoff bit or the port 0 ack of the cycle is left out of it, and when
+every candidate counts as accepted whether it was read or not. The replay_nak proof, as a
+bounded run of depth 10 on copies of gfl_replay_nak, fails when the queue
+counts itself full at 3 records, when the load mask leaves out the holdoff
+bits, [O, N) or a group offset of the holdoff vector, when a record loads
+before its last number is taken or only in the cycle after, when a taken bit is not cleared and when the find-first picks
+past the first bit.
 
 The timing convention for the UP guard is read loosely in link_ctrl: a bad
 INIT counts as a trigger only from the cycle after INIT_GUARD cycles of UP, so
@@ -804,11 +836,21 @@ except where noted, are these:
 What is not proven
 ~~~~~~~~~~~~~~~~~~
 
-The decoder proof is bounded. abc pdr did not close it within a few minutes,
-at full or reduced size, and found no counterexample. Depth 28 covers about
-four codewords in and the start of the first correcting codeword's output, so
-a fault that shows only after that is beyond it (a mutant that lets a clean
-codeword start during a read passed). At 4-beat codewords the proof fails on
+Every proof but one is unbounded, by k-induction or by abc pdr, so its depth
+is the induction length and no limit on the behaviour covered.
+
+The decoder proof (rs_dec) is bounded at depth 28. abc pdr did not close it
+within a few minutes, at full or reduced size, and found no counterexample.
+At 5-beat codewords the latency bound is 4 + 5 + 10 = 19 cycles, and the
+harness applies rst_n in step 0. The first codeword can be whole at step 5,
+must start out by step 24 and is out by step 28, while at most four more
+arrive back to back behind it (steps 6 to 25), which fills the queue of 4
+and reaches the limit of 5 codewords waiting. Depth 28 therefore spans one
+codeword's whole passage at the latency bound with the queue full behind it.
+It does not span the second codeword's latency bound (out by step 34), a
+correcting codeword that follows a correcting one, or the reuse of a queue
+entry, so a fault that shows only there is beyond it (a mutant that lets a
+clean codeword start during a read passed). At 4-beat codewords the proof fails on
 the uncorrectable flag of a correcting codeword. The trace shows the next
 codeword's verdict written over it before its correction scan starts, because
 the scan's five fixed stages no longer fit between two codewords. At full size
@@ -821,10 +863,13 @@ was written again can still wait in the output queue after that write while
 the sprayer holds its ready low, so a rule against the latest write does not
 hold at the proof's 32 numbers. Every offer is still checked to carry a flit
 of its own number, and every read to find its slot holding that number. The
-replay proof checks no holdoff, ack timeout or NAK record rule, because the
-record scan is left open, and it checks the ack error event nowhere, because
-gfl_replay sets half the sequence space as the constant 2048, which the
-reduced size truncates to 0.
+replay proof checks the candidate against the holdoff bits as the unit holds
+them, and not how those bits are set, cleared and rotated. It checks no ack
+timeout rule, and it checks the ack error event nowhere, because gfl_replay
+sets half the sequence space as the constant 2048, which the reduced size
+truncates to 0. The NAK record rules are proven on gfl_replay_nak alone
+(replay_nak), and the two proofs meet only at the candidate port, whose
+handshake both state.
 
 The sprayer's write rules for the lane queues, slot alternation among them,
 and dispatch's rule for the new-flit buffer are checked only by the bound
