@@ -23,7 +23,9 @@ module gfl_replay_nak_checker (
     input wire [  11:0] rb_oldest,
     input wire [  11:0] sp_next_seq,
     input wire [1023:0] rb_held,
-    input wire          rb_cand_valid
+    input wire          rb_cand_valid,
+    input wire [  11:0] rb_cand_seq,
+    input wire          rb_cand_done
 );
 
   // RECORD COUNT
@@ -155,6 +157,93 @@ module gfl_replay_nak_checker (
   assert property (@(posedge clk) disable iff (!rst_n) lc_flush |=> !rb_cand_valid && scan_q == '0)
   else $error("NAK scan survived a flush");
 
+  // OFFERS
+  // A number taken by the scan is offered from the next cycle, so this
+  // reference steps one cycle behind the scan. pend_q holds the numbers of
+  // the loaded record not yet offered, as map positions from pend_base_q, and
+  // an offer is a candidate that was not left waiting in the last cycle.
+  logic         flush_q;
+  logic         load_q;
+  logic [511:0] wanted_q;
+  logic [ 11:0] wanted_base_q;
+  logic [  2:0] count_q;
+  logic         waiting_q;
+  logic [ 11:0] waiting_seq_q;
+  logic         advance_q;
+  logic [511:0] pend_q;
+  logic [ 11:0] pend_base_q;
+
+  wire  [ 11:0] front_base = {oldest[518:512], 5'd0};
+  wire          offer = rb_cand_valid && !waiting_q;
+  wire  [ 11:0] offer_position = rb_cand_seq - pend_base_q;
+  wire  [511:0] offer_bit = offer ? 512'd1 << offer_position[8:0] : '0;
+  wire  [511:0] pend_after = pend_q & ~offer_bit;
+  wire  [511:0] pend_lowest = pend_q & (~pend_q + 512'd1);
+  wire          pend_none = pend_q == '0;
+  wire          pend_single = !pend_none && pend_lowest == pend_q;
+
+  // Map bits of the oldest record in [O, N) and not held off now
+  function automatic logic [511:0] wanted_now();
+    logic [11:0] number;
+    for (int i = 0; i < 512; i++) begin
+      number = front_base + 12'(i);
+      wanted_now[i] = oldest[i] && 12'(number - rb_oldest) < span && !rb_held[number[9:0]];
+    end
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_q     <= 1'b1;
+      load_q      <= 1'b0;
+      count_q     <= 3'd0;
+      waiting_q   <= 1'b0;
+      advance_q   <= 1'b1;
+      pend_q      <= '0;
+      pend_base_q <= '0;
+    end else begin
+      flush_q   <= lc_flush;
+      load_q    <= queue_pop && !lc_flush;
+      count_q   <= records;
+      waiting_q <= !lc_flush && rb_cand_valid && !rb_cand_done;
+      advance_q <= !rb_cand_valid || rb_cand_done;
+      if (flush_q) begin
+        pend_q      <= '0;
+        pend_base_q <= '0;
+      end else if (load_q) begin
+        pend_q      <= wanted_q;
+        pend_base_q <= wanted_base_q;
+      end else begin
+        pend_q <= pend_after;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    waiting_seq_q <= rb_cand_seq;
+    if (queue_pop) begin
+      wanted_q      <= wanted_now();
+      wanted_base_q <= front_base;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      waiting_q && !flush_q |-> rb_cand_valid && rb_cand_seq == waiting_seq_q)
+  else $error("NAK candidate %0d changed or left before it was accepted", waiting_seq_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      offer && !flush_q |-> !pend_none && offer_position < 12'd512 && offer_bit == pend_lowest)
+  else $error("NAK candidate %0d offered, not the lowest number of its record left", rb_cand_seq);
+
+  assert property (@(posedge clk) disable iff (!rst_n) load_q && !flush_q |-> pend_after == '0)
+  else $error("NAK record loaded with %0d numbers of the last one not offered", $countones(pend_after));
+
+  assert property (@(posedge clk) disable iff (!rst_n) !flush_q && advance_q && !pend_none |-> offer)
+  else $error("NAK scan held a number back from a free candidate register");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !flush_q && count_q != 3'd0 && (pend_none || (pend_single && advance_q)) |-> load_q)
+  else $error("NAK record waited in the queue after the last number of its predecessor left");
+
   // COVER POINTS
   cover property (@(posedge clk) disable iff (!rst_n) rb_nak_drop);
   cover property (@(posedge clk) disable iff (!rst_n) queue_pop && scan_any);
@@ -164,3 +253,45 @@ module gfl_replay_nak_checker (
 endmodule
 
 bind gfl_replay_nak gfl_replay_nak_checker u_chk (.*);
+
+// Replay candidate check against O, N and holdoff in the cycle of the read
+module gfl_replay_cand_checker (
+    input wire          clk,
+    input wire          rst_n,
+    input wire          lc_flush,
+    input wire          cand_valid,
+    input wire [  11:0] cand_seq,
+    input wire          cand_done,
+    input wire          cand_issue,
+    input wire [1023:0] held,
+    input wire [  11:0] sp_next_seq,
+    input wire [  11:0] rb_oldest
+);
+
+  // O is the one after this cycle's acks, which the next cycle shows
+  logic [11:0] seq_q;
+  logic [11:0] next_q;
+  logic        held_q;
+
+  always_ff @(posedge clk) begin
+    seq_q  <= cand_seq;
+    next_q <= sp_next_seq;
+    held_q <= held[cand_seq[9:0]];
+  end
+
+  wire passes = 12'(seq_q - rb_oldest) < 12'(next_q - rb_oldest) && !held_q;
+
+  assert property (@(posedge clk) disable iff (!rst_n) !lc_flush && cand_issue |=> passes)
+  else $error("replay read for candidate %0d outside [O, N) or held off", seq_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !lc_flush && cand_valid && !cand_done |=> passes)
+  else $error("replay candidate %0d kept waiting though it fails the check", seq_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !lc_flush && cand_valid && cand_done && !cand_issue |=> !passes)
+  else $error("replay candidate %0d skipped though it passes the check", seq_q);
+
+endmodule
+
+bind gfl_replay gfl_replay_cand_checker u_cand_chk (.*);
