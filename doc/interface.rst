@@ -1193,6 +1193,17 @@ neither the current nor the last NAK period. The periods rotate every
 NAK_PERIOD cycles, so a number still missing after its NAK is NAKed again one
 to two periods later. Both timer bits of a number clear when E passes it.
 
+The first NAK period after rst_n starts in the first cycle out of reset, which
+is the first cycle in which an APB transfer can have its setup phase
+(Resets). After a re-initialization it starts in the side's first cycle in
+INIT. For a link soft reset that is the third cycle after the access cycle of
+the write that clears LINK_CTRL bit 0. A period ends with the first cycle in
+which it has lasted NAK_PERIOD cycles, that cycle included, with NAK_PERIOD
+as it reads in that cycle, and the next period starts in the cycle after. A
+write that sets NAK_PERIOD at or below the length the running period has
+reached therefore ends that period in the cycle after the write's access
+cycle.
+
 Replay
 ~~~~~~
 

@@ -79,6 +79,8 @@ TOP_TESTS := \
 	top_reinit_traffic \
 	top_nak_queue_reinit
 
+TOP_TESTS += top_nak_period_start
+
 TESTS += $(TOP_TESTS)
 
 # Each compiler job of this build takes about 2.5 GB, so at most four run at once
