@@ -637,7 +637,10 @@ Formal proofs
 
 make formal runs one SymbiYosys proof per .sby file in formal/ and prints a
 line per proof with its result, engine, depth and run time. The run times
-below are from one run on a shared machine, 2 minutes 47 seconds for all seven. A proof that fails,
+below are from one run of make formal on the shared 8-core machine with a
+load average of 15 to 20 from other builds, 971 s (16 minutes) for all eight.
+An earlier run of the first seven on a quieter machine took 2 minutes 47
+seconds, with link_ctrl in 6 s where this run took 461 s. A proof that fails,
 ends undecided, gives no result within 600 s or cannot start because a tool is
 missing fails the target. Each harness in formal/ wraps one unit, limits its
 inputs to what the neighbouring units guarantee and holds its properties under
@@ -713,13 +716,13 @@ Proofs
        last number delivered (4095 after a flush), and a beat on the port is
        held until taken. No beat rises on the port while lc_flush is high.
      - smtbmc (yices), k-induction, k = 10
-     - 10 s
+     - 25 s
    * - reseq_data
      - The above, and every slot carries the payload written for its number,
        so a duplicate or an out-of-window write never overwrites a stored
        flit.
      - smtbmc (yices), k-induction, k = 10
-     - 28 s
+     - 93 s
    * - link_ctrl
      - UP only after an INIT with a valid echo of the current epoch, taken in
        INIT after the init guard and after the last re-initialization. Each
@@ -732,14 +735,14 @@ Proofs
        least every INIT_PERIOD + 4 cycles. The soft reset bit is assumed to
        rise exactly one cycle after cfg_link_rst_set, as gfl_regs drives it.
      - abc pdr, unbounded
-     - 6 s
+     - 461 s
    * - spray_lane
      - The lane queue count follows a reference queue and never exceeds 2, a
        slot request that finds a flit (one written in the same cycle included)
        gets it two cycles later unless the lane is flushed or stopped, and
        flits leave in the order written.
      - abc pdr, unbounded
-     - 13 s
+     - 35 s
    * - spray_ingress
      - The new-flit buffer never holds more than 8 flits, offers its flits to
        dispatch in number order, writes them to the replay buffer in number
@@ -748,7 +751,7 @@ Proofs
        buffer write is presented while lc_flush is high, and N - O never
        exceeds the window.
      - smtbmc (bitwuzla), k-induction, k = 4
-     - 36 s
+     - 76 s
    * - rs_dec
      - The codeword queue never holds more than 4 codewords. A correcting
        codeword's first read finds the buffer read idle and no clean
@@ -758,7 +761,7 @@ Proofs
        no later than PAR_SYMS + CW_BEATS + 10 cycles (74 at full size) after
        the last beat in.
      - smtbmc (yices), bounded, depth 28
-     - 65 s
+     - 186 s
    * - replay
      - O moves only to one past a peer ack of the previous cycle that lay in
        [O, N-1], so a flit leaves the buffer only once a cumulative ack covers
@@ -772,7 +775,7 @@ Proofs
        and its holdoff bit is clear. A candidate that fails this check is
        skipped without a read, and one that passes is read or waits.
      - smtbmc (bitwuzla), k-induction, k = 4
-     - 8 s
+     - 33 s
    * - replay_nak
      - A NAK is dropped exactly when it finds 4 records queued, and a record
        is never loaded from an empty queue. Each loaded record offers exactly
@@ -786,7 +789,7 @@ Proofs
        the arrivals, so a record that is lost, repeated or loaded out of
        order shows as a wrong offer.
      - smtbmc (bitwuzla), k-induction, k = 4
-     - 15 s
+     - 56 s
 
 We ran the resequencer and replay proofs once against faults made by hand in
 a copy of the RTL, and each run failed. The resequencer proof fails when a
@@ -1299,6 +1302,16 @@ pinned down, and each is in the suite.
        replayed, the replays explained by the model, CNT_NAK_DROP at least
        1 and at most the NAKs A took, CNT_REPLAY_FLITS, B's CNT_NAK_TX and
        CNT_DUP as the model predicts, the INIT schedule of an UP side
+   * - top_nak_period_start
+     - NAK_PERIOD 1,048,575, so that no period ends by itself, one number of
+       A lost with all its replays while B's first period runs, then three
+       two-cycle writes of NAK_PERIOD at B timed from where that period
+       started, once after rst_n and once after a link soft reset of B
+     - no repeated NAK for the number after a write one cycle short of the
+       first period's length or after the write that ends the first period,
+       and a repeated NAK after the write that ends the second period, B's
+       CNT_REINIT 0 after bring-up and 1 after its soft reset, every counter
+       against the model
 
 top_reinit_errors used to expect CNT_NAK_DROP to be 0. In the fresh session
 of seed 1 every replay of B goes out on one lane, one flit about every 12
@@ -1375,21 +1388,28 @@ codeword position moving a flit by up to one codeword. From 2000 cycles after
 both ends are reported UP until the next reset none may be sent at all,
 because no side is left in INIT to answer.
 
-Two faults still have no test, because the specification does not fix the
-cycles they move.
+The Interface specification (NAK flits) fixes the cycle in which the first
+NAK period starts after rst_n and after a re-initialization, and the cycle in
+which a period ends. It does not fix the delay from a period's end to the
+repeated NAK flit on pma_tx_data, which depends on the lane queue and the
+slot timing, so top_nak_period_start times NAK_PERIOD writes rather than NAK
+flits. Each pair of writes holds a value X for exactly two cycles and then
+restores 1,048,575. With X equal to the length the period reaches in the
+second of them, the period ends there, and only if it started where the
+specification says. A period that started one cycle later, as the first
+period after a flush does with M21, is one cycle short of X in both and does
+not end. The test then waits for the NAK flit, whose delay no longer matters,
+because the number is NAKed again only after two period ends. The write one
+cycle short of the length shows the opposite fault, a period that starts one
+cycle early.
 
-* A first NAK period one cycle longer after a flush (M21) shifts every later
-  period boundary by one cycle. The specification says that the periods
-  rotate every NAK_PERIOD cycles, but not in which cycle the first period
-  starts after a flush, nor the delay from a period boundary to the NAK flit
-  on pma_tx_data, which also depends on the lane queue and the slot timing. A
-  repeated NAK is only bound to one to two periods after the first.
-* An init guard one cycle longer (M29) ignores INIT flits for one more cycle.
-  The specification fixes the cycle in which a side enters INIT and the
-  length of the guard, but not the delay from pma_rx_data to the cycle in
-  which the handshake takes a received INIT, nor the delay from that cycle to
-  LINK_STATUS. The extra cycle only adds to these unknown delays, so no port
-  shows it.
+One fault still has no test, because the specification does not fix the
+cycle it moves. An init guard one cycle longer (M29) ignores INIT flits for
+one more cycle. The specification fixes the cycle in which a side enters INIT
+and the length of the guard, but not the delay from pma_rx_data to the cycle
+in which the handshake takes a received INIT, nor the delay from that cycle
+to LINK_STATUS. The extra cycle only adds to these unknown delays, so no port
+shows it.
 
 Mutants
 -------

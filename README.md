@@ -64,7 +64,7 @@ make lint elab mutants test formal coverage
 | mutants-eqy | eqy proofs that waived mutants are equivalent to the shipped RTL (dv/mutants/eqy/, outside CI) |
 | mutants | the mutant table's rows: the FEC units' rows each in its own copy and unit testbench, the other units' rows together in one top-level testbench build (the mutant schema) |
 | test | unit testbenches (decoder, encoder, aligner, reference codec) and the top-level tests |
-| formal | SymbiYosys proofs of the resequencer, link control, lane queue, new-flit buffer, replay buffer and decoder control on small harnesses (formal/) |
+| formal | SymbiYosys proofs of the resequencer, link control, lane queue, new-flit buffer, replay buffer, NAK record queue and scan, and decoder control on small harnesses (formal/) |
 | coverage | merged line, branch and cover-point coverage of the test runs, against the targets and dv/coverage/exclusions.txt |
 | model | rumur on `model/*.m` (outside CI) |
 | synth | Yosys and OpenSTA on ASAP7 at 360 MHz, unit by unit (outside CI) |
@@ -101,7 +101,7 @@ test, Verilator 5.052), except where the row says otherwise.
 | .ci/run on a clean clone, 8 cores, empty HOME | half an hour | 48 minutes in one run with a three-thread layout run beside it (about 15 minutes to the end of make mutants, 31 for the top-level build and make test, then formal and coverage), not met | .ci/run |
 | line and branch coverage of the RTL, block | 90% | lines 1084 of 1084 (100%), branches 554 of 560 (98.9%) | make coverage |
 | cover points and bins of the test plan | all hit | 290 of 290 | make coverage |
-| formal proofs | all pass | 7 of 7 pass, 6 unbounded (link_ctrl and spray_lane by pdr, reseq_window, reseq_data, spray_ingress and replay by k-induction) and rs_dec bounded at depth 28, 160 s in all | make formal |
+| formal proofs | all pass | 8 of 8 pass, 7 unbounded (link_ctrl and spray_lane by pdr, reseq_window, reseq_data, spray_ingress, replay and replay_nak by k-induction) and rs_dec bounded at depth 28, which spans one 5-beat codeword in, its latency bound of 19 cycles and its 5 beats out with the queue full behind it (doc/test_plan.rst, What is not proven), 971 s in all on a machine loaded by other builds (link_ctrl 461 s of it, 6 s on a quiet machine) | make formal |
 | mutants of the FEC units | all killed or waived | 9 killed, 1 waived (M13, by reasoning) | make mutants |
 | mutants of the units tested at the top level, one schema build | all killed or waived | 18 killed, 2 proved equivalent by eqy (M26, M32), 1 known survivor (M21) | make mutants |
 | protocol models | no error | link: 1.69 M and 3.91 M states to depth 20 in two runs, replay pipeline: 895,004 states, full, in about 180 s | make model (run once, not in CI) |
@@ -282,8 +282,9 @@ checked which delays those arcs get at BC.
 - The link model is searched to a depth of 20 rules, not exhaustively, and checks no liveness. The replay pipeline model leaves out the output queue, stale acks and the ack timer's count (doc/protocol_model.rst).
 - Mutants M13 (aligner), M32 (sprayer) and M26 (registers) survive their tests and are waived. M26 and M32 are proved equivalent by eqy (make mutants-eqy, about 11 minutes for both, run once and not in CI), and the M32 proof was run on gfl_spray_ctrl before the INIT fill of empty slots changed that file. M13 is waived as equivalent by reasoning only.
 - M21 survives its test and is a known survivor, not known to be equivalent: a flush leaves the NAK period timer at full scale, so the first period after a re-initialization is one cycle longer, and the specification fixes no cycle of the NAK period that the ports show. It is listed in dv/mutants/known_survivors.tsv, which make mutants reports apart from kills and waivers so that CI passes. The other rows that survived their table tests are killed by tests added for them (dv/mutants/added_tests.tsv: M04, M24, M27, M31, M34) or by bound checker rules in their table tests (M29, M31), as doc/test_plan.rst (Mutants) lists. Mutants M06, M07, M20, M23 and M28 left the table because their lines were rewritten.
-- The decoder's formal proof is bounded (depth 28 at 5-beat codewords).
-- The replay buffer's proof leaves the NAK record scan open, so it covers no holdoff, ack timeout or record rule, and it checks a replay's data against the flit written for its number only while that number has been written once since the flush (Test plan, Formal proofs).
+- The decoder's formal proof is bounded at depth 28 at 5-beat codewords, which spans the first codeword's passage at the latency bound with four more queued behind it, but not the second codeword's latency bound or a correcting codeword that follows a correcting one.
+- make formal took 971 s on a loaded machine, and link_ctrl alone 461 s of its 600 s limit, so a proof can time out and fail the target when the machine is busy.
+- The replay buffer's proof leaves the NAK record scan open and proves the candidate check before a read against the holdoff bits as the unit holds them, but not how those bits are set, cleared and rotated, nor any ack timeout rule. The record queue and scan are proven apart (replay_nak) with free O, N and holdoff bits. The replay proof checks a replay's data against the flit written for its number only while that number has been written once since the flush (Test plan, Formal proofs).
 - gfl_top at eight lanes is synthesized from unit netlists (`make synth-full`), so nothing is optimized across unit boundaries, and it is timed before placement only.
 - Layout: gfl_link_ctrl, gfl_rs_roots, gfl_rs_syndrome and gfl_rs_ribm are routed and pass. gfl_align (three attempts, best 282 router violations), gfl_regs (two, best 1,277) and gfl_fec_enc (two, best 9,933 after one detailed routing pass) are listed misses. gfl_rs_forney and the units above 40,000 cells are not laid out here (see Layout). The first three routed units were laid out under the SDC's earlier 50 ps minimum input delay from the clock port and timed again under the present SDC, so their hold buffers were placed for the earlier constraint.
 - `make gls-top` has only gfl_link_ctrl, gfl_regs and gfl_align as gates. A build with the decoder's sub-blocks added did not fit beside the layout runs, and gfl_fec_enc cannot be swapped (one netlist per LANE_ID). Its two flop cell models are our own (syn/models/asap7_flops.v), because the platform's UDP flops race the RTL in Verilator.
