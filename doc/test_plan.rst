@@ -1450,8 +1450,12 @@ Such a proof starts in reset, because a stub bound into the unit is replaced by
 a module that assumes rst_n low in the first step. A row that is not proved,
 including an undecided partition, fails the target.
 
-We ran each proof once through dv/mutants/eqy/run_eqy.sh, with the results
-below. M03 and M13 have no proof. A first attempt at M13, with every net of
+The results below are from one run of make mutants-eqy with JOBS=2 on the
+present RTL, on the 8-core machine shared with several testbench builds.
+gfl_spray_ctrl had changed since the earlier M32 proof (slot alternation and
+the INIT fill of empty slots), which raised its partitions from 9201 to
+12248, and M32 is proved on the changed file. The earlier run took 154 s for
+M26 with 4 jobs and 523 s for M32 with 7 jobs. M03 and M13 have no proof. A first attempt at M13, with every net of
 gfl_align unmatched apart from its ports, left 164 sequential partitions, and
 it was stopped before any was decided.
 
@@ -1467,13 +1471,14 @@ it was stopped before any was decided.
    * - M26
      - gfl_regs
      - 1322
-     - 154 s (4 jobs)
-     - proved, sat strategy
+     - 80 s (2 jobs)
+     - proved, sat strategy for every partition
    * - M32
      - gfl_spray_ctrl
-     - 9201
-     - 523 s (7 jobs)
-     - proved, sat strategy, nak_from_q and nak_upper unmatched
+     - 12248
+     - 4667 s (2 jobs)
+     - proved, sat strategy for every partition, nak_from_q and nak_upper
+       unmatched
 
 Results
 ~~~~~~~
