@@ -663,14 +663,18 @@ Formal proofs
 
 make formal runs one SymbiYosys proof per .sby file in formal/ and prints a
 line per proof with its result, engine, depth and run time. The run times
-below are from one run on a shared machine, 2 minutes 47 seconds for all seven. A proof that fails,
+below are from one run of make formal on the shared 8-core machine with a
+load average of 15 to 20 from other builds, 971 s (16 minutes) for all eight.
+An earlier run of the first seven on a quieter machine took 2 minutes 47
+seconds, with link_ctrl in 6 s where this run took 461 s. A proof that fails,
 ends undecided, gives no result within 600 s or cannot start because a tool is
 missing fails the target. Each harness in formal/ wraps one unit, limits its
 inputs to what the neighbouring units guarantee and holds its properties under
 FORMAL. The same properties are written as concurrent assertions in the
-dv/checkers/gfl_*_formal_checker.sv files, which the top-level testbench binds
-at full size, so that the input limits the proofs assume are also checked
-there against the real neighbours.
+dv/checkers/gfl_*_formal_checker.sv files, and those of replay_nak and of the
+replay candidate check in dv/checkers/gfl_replay_nak_checker.sv. The
+top-level testbench binds them at full size, so that the input limits the
+proofs assume are also checked there against the real neighbours.
 
 Sizes and data
 ~~~~~~~~~~~~~~
@@ -696,6 +700,13 @@ the build folder with a few constants reduced, and no other change.
   queue and scan are replaced by a stand-in (formal/gfl_replay_nak_open.v)
   that passes free inputs through as the candidate, so the proof holds for
   any number the scan offers in any cycle.
+* The NAK record proof (replay_nak) proves gfl_replay_nak alone with 10-bit
+  numbers, a 128-number window and 64-bit NAK maps, so two groups of 32 as
+  the scan's two levels need. O, N, the holdoff bits and the acceptance of
+  each candidate are free in every cycle, with N - O at most the window and
+  every base a multiple of 32. The unit's constant for the span of a map
+  stays 512, which at these sizes gives the same mask, because a base more
+  than 64 behind O leaves no map bit in [O, N) either way.
 * The lane queue proof runs at full size.
 
 Data is followed by marking it. Every payload carries its own number (or, in
@@ -731,13 +742,13 @@ Proofs
        last number delivered (4095 after a flush), and a beat on the port is
        held until taken. No beat rises on the port while lc_flush is high.
      - smtbmc (yices), k-induction, k = 10
-     - 10 s
+     - 25 s
    * - reseq_data
      - The above, and every slot carries the payload written for its number,
        so a duplicate or an out-of-window write never overwrites a stored
        flit.
      - smtbmc (yices), k-induction, k = 10
-     - 28 s
+     - 93 s
    * - link_ctrl
      - UP only after an INIT with a valid echo of the current epoch, taken in
        INIT after the init guard and after the last re-initialization. Each
@@ -750,14 +761,14 @@ Proofs
        least every INIT_PERIOD + 4 cycles. The soft reset bit is assumed to
        rise exactly one cycle after cfg_link_rst_set, as gfl_regs drives it.
      - abc pdr, unbounded
-     - 6 s
+     - 461 s
    * - spray_lane
      - The lane queue count follows a reference queue and never exceeds 2, a
        slot request that finds a flit (one written in the same cycle included)
        gets it two cycles later unless the lane is flushed or stopped, and
        flits leave in the order written.
      - abc pdr, unbounded
-     - 13 s
+     - 35 s
    * - spray_ingress
      - The new-flit buffer never holds more than 8 flits, offers its flits to
        dispatch in number order, writes them to the replay buffer in number
@@ -766,7 +777,7 @@ Proofs
        buffer write is presented while lc_flush is high, and N - O never
        exceeds the window.
      - smtbmc (bitwuzla), k-induction, k = 4
-     - 36 s
+     - 76 s
    * - rs_dec
      - The codeword queue never holds more than 4 codewords. A correcting
        codeword's first read finds the buffer read idle and no clean
@@ -776,7 +787,7 @@ Proofs
        no later than PAR_SYMS + CW_BEATS + 10 cycles (74 at full size) after
        the last beat in.
      - smtbmc (yices), bounded, depth 28
-     - 65 s
+     - 186 s
    * - replay
      - O moves only to one past a peer ack of the previous cycle that lay in
        [O, N-1], so a flit leaves the buffer only once a cumulative ack covers
@@ -785,15 +796,39 @@ Proofs
        written once since the flush, exactly that flit. Port 1 is offered only
        with port 0. Every replay buffer read is made outside a flush, finds its
        slot last written with its own number in this session, and meets no
-       write in its bank in the same cycle.
+       write in its bank in the same cycle. A candidate is read only while it
+       is in [O, N), with O after the acks of that cycle and N as it stands,
+       and its holdoff bit is clear. A candidate that fails this check is
+       skipped without a read, and one that passes is read or waits.
      - smtbmc (bitwuzla), k-induction, k = 4
-     - 8 s
+     - 33 s
+   * - replay_nak
+     - A NAK is dropped exactly when it finds 4 records queued, and a record
+       is never loaded from an empty queue. Each loaded record offers exactly
+       the numbers of its map that were in [O, N) and not held off in the
+       cycle it was loaded, each once, lowest map position first, one in
+       every cycle the candidate register is free. A record loads only once
+       every number of the last one has been taken, and no later than the
+       cycle in which its last number is taken. An offered candidate stays
+       unchanged until it is accepted, and nothing is offered in the cycle
+       after a flush. The records are checked against a reference queue of
+       the arrivals, so a record that is lost, repeated or loaded out of
+       order shows as a wrong offer.
+     - smtbmc (bitwuzla), k-induction, k = 4
+     - 56 s
 
 We ran the resequencer and replay proofs once against faults made by hand in
 a copy of the RTL, and each run failed. The resequencer proof fails when a
 client beat may load at the edge where a flush starts. The replay proof fails
 when a read ignores a write to its bank, when an ack one past N - 1 is taken,
-and when a NAK candidate equal to N is read.
+and when a NAK candidate equal to N is read. The candidate check fails when
+the holdoff bit or the port 0 ack of the cycle is left out of it, and when
+every candidate counts as accepted whether it was read or not. The replay_nak proof, as a
+bounded run of depth 10 on copies of gfl_replay_nak, fails when the queue
+counts itself full at 3 records, when the load mask leaves out the holdoff
+bits, [O, N) or a group offset of the holdoff vector, when a record loads
+before its last number is taken or only in the cycle after, when a taken bit is not cleared and when the find-first picks
+past the first bit.
 
 The timing convention for the UP guard is read loosely in link_ctrl: a bad
 INIT counts as a trigger only from the cycle after INIT_GUARD cycles of UP, so
@@ -830,11 +865,21 @@ except where noted, are these:
 What is not proven
 ~~~~~~~~~~~~~~~~~~
 
-The decoder proof is bounded. abc pdr did not close it within a few minutes,
-at full or reduced size, and found no counterexample. Depth 28 covers about
-four codewords in and the start of the first correcting codeword's output, so
-a fault that shows only after that is beyond it (a mutant that lets a clean
-codeword start during a read passed). At 4-beat codewords the proof fails on
+Every proof but one is unbounded, by k-induction or by abc pdr, so its depth
+is the induction length and no limit on the behaviour covered.
+
+The decoder proof (rs_dec) is bounded at depth 28. abc pdr did not close it
+within a few minutes, at full or reduced size, and found no counterexample.
+At 5-beat codewords the latency bound is 4 + 5 + 10 = 19 cycles, and the
+harness applies rst_n in step 0. The first codeword can be whole at step 5,
+must start out by step 24 and is out by step 28, while at most four more
+arrive back to back behind it (steps 6 to 25), which fills the queue of 4
+and reaches the limit of 5 codewords waiting. Depth 28 therefore spans one
+codeword's whole passage at the latency bound with the queue full behind it.
+It does not span the second codeword's latency bound (out by step 34), a
+correcting codeword that follows a correcting one, or the reuse of a queue
+entry, so a fault that shows only there is beyond it (a mutant that lets a
+clean codeword start during a read passed). At 4-beat codewords the proof fails on
 the uncorrectable flag of a correcting codeword. The trace shows the next
 codeword's verdict written over it before its correction scan starts, because
 the scan's five fixed stages no longer fit between two codewords. At full size
@@ -847,10 +892,13 @@ was written again can still wait in the output queue after that write while
 the sprayer holds its ready low, so a rule against the latest write does not
 hold at the proof's 32 numbers. Every offer is still checked to carry a flit
 of its own number, and every read to find its slot holding that number. The
-replay proof checks no holdoff, ack timeout or NAK record rule, because the
-record scan is left open, and it checks the ack error event nowhere, because
-gfl_replay sets half the sequence space as the constant 2048, which the
-reduced size truncates to 0.
+replay proof checks the candidate against the holdoff bits as the unit holds
+them, and not how those bits are set, cleared and rotated. It checks no ack
+timeout rule, and it checks the ack error event nowhere, because gfl_replay
+sets half the sequence space as the constant 2048, which the reduced size
+truncates to 0. The NAK record rules are proven on gfl_replay_nak alone
+(replay_nak), and the two proofs meet only at the candidate port, whose
+handshake both state.
 
 The sprayer's write rules for the lane queues, slot alternation among them,
 and dispatch's rule for the new-flit buffer are checked only by the bound
@@ -1280,6 +1328,16 @@ pinned down, and each is in the suite.
        replayed, the replays explained by the model, CNT_NAK_DROP at least
        1 and at most the NAKs A took, CNT_REPLAY_FLITS, B's CNT_NAK_TX and
        CNT_DUP as the model predicts, the INIT schedule of an UP side
+   * - top_nak_period_start
+     - NAK_PERIOD 1,048,575, so that no period ends by itself, one number of
+       A lost with all its replays while B's first period runs, then three
+       two-cycle writes of NAK_PERIOD at B timed from where that period
+       started, once after rst_n and once after a link soft reset of B
+     - no repeated NAK for the number after a write one cycle short of the
+       first period's length or after the write that ends the first period,
+       and a repeated NAK after the write that ends the second period, B's
+       CNT_REINIT 0 after bring-up and 1 after its soft reset, every counter
+       against the model
 
 top_reinit_errors used to expect CNT_NAK_DROP to be 0. In the fresh session
 of seed 1 every replay of B goes out on one lane, one flit about every 12
@@ -1356,21 +1414,28 @@ codeword position moving a flit by up to one codeword. From 2000 cycles after
 both ends are reported UP until the next reset none may be sent at all,
 because no side is left in INIT to answer.
 
-Two faults still have no test, because the specification does not fix the
-cycles they move.
+The Interface specification (NAK flits) fixes the cycle in which the first
+NAK period starts after rst_n and after a re-initialization, and the cycle in
+which a period ends. It does not fix the delay from a period's end to the
+repeated NAK flit on pma_tx_data, which depends on the lane queue and the
+slot timing, so top_nak_period_start times NAK_PERIOD writes rather than NAK
+flits. Each pair of writes holds a value X for exactly two cycles and then
+restores 1,048,575. With X equal to the length the period reaches in the
+second of them, the period ends there, and only if it started where the
+specification says. A period that started one cycle later, as the first
+period after a flush does with M21, is one cycle short of X in both and does
+not end. The test then waits for the NAK flit, whose delay no longer matters,
+because the number is NAKed again only after two period ends. The write one
+cycle short of the length shows the opposite fault, a period that starts one
+cycle early.
 
-* A first NAK period one cycle longer after a flush (M21) shifts every later
-  period boundary by one cycle. The specification says that the periods
-  rotate every NAK_PERIOD cycles, but not in which cycle the first period
-  starts after a flush, nor the delay from a period boundary to the NAK flit
-  on pma_tx_data, which also depends on the lane queue and the slot timing. A
-  repeated NAK is only bound to one to two periods after the first.
-* An init guard one cycle longer (M29) ignores INIT flits for one more cycle.
-  The specification fixes the cycle in which a side enters INIT and the
-  length of the guard, but not the delay from pma_rx_data to the cycle in
-  which the handshake takes a received INIT, nor the delay from that cycle to
-  LINK_STATUS. The extra cycle only adds to these unknown delays, so no port
-  shows it.
+One fault still has no test, because the specification does not fix the
+cycle it moves. An init guard one cycle longer (M29) ignores INIT flits for
+one more cycle. The specification fixes the cycle in which a side enters INIT
+and the length of the guard, but not the delay from pma_rx_data to the cycle
+in which the handshake takes a received INIT, nor the delay from that cycle
+to LINK_STATUS. The extra cycle only adds to these unknown delays, so no port
+shows it.
 
 Mutants
 -------
@@ -1419,8 +1484,12 @@ Such a proof starts in reset, because a stub bound into the unit is replaced by
 a module that assumes rst_n low in the first step. A row that is not proved,
 including an undecided partition, fails the target.
 
-We ran each proof once through dv/mutants/eqy/run_eqy.sh, with the results
-below. M03 and M13 have no proof. A first attempt at M13, with every net of
+The results below are from one run of make mutants-eqy with JOBS=2 on the
+present RTL, on the 8-core machine shared with several testbench builds.
+gfl_spray_ctrl had changed since the earlier M32 proof (slot alternation and
+the INIT fill of empty slots), which raised its partitions from 9201 to
+12248, and M32 is proved on the changed file. The earlier run took 154 s for
+M26 with 4 jobs and 523 s for M32 with 7 jobs. M03 and M13 have no proof. A first attempt at M13, with every net of
 gfl_align unmatched apart from its ports, left 164 sequential partitions, and
 it was stopped before any was decided.
 
@@ -1436,13 +1505,14 @@ it was stopped before any was decided.
    * - M26
      - gfl_regs
      - 1322
-     - 154 s (4 jobs)
-     - proved, sat strategy
+     - 80 s (2 jobs)
+     - proved, sat strategy for every partition
    * - M32
      - gfl_spray_ctrl
-     - 9201
-     - 523 s (7 jobs)
-     - proved, sat strategy, nak_from_q and nak_upper unmatched
+     - 12248
+     - 4667 s (2 jobs)
+     - proved, sat strategy for every partition, nak_from_q and nak_upper
+       unmatched
 
 Results
 ~~~~~~~

@@ -20,4 +20,5 @@ package gfl_tb_pkg;
   `include "gfl_tb_tests_replay.svh"
   `include "gfl_tb_tests_lanes.svh"
   `include "gfl_tb_tests_reset.svh"
+  `include "gfl_tb_tests_nak_timing.svh"
 endpackage

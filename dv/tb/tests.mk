@@ -79,6 +79,8 @@ TOP_TESTS := \
 	top_reinit_traffic \
 	top_nak_queue_reinit
 
+TOP_TESTS += top_nak_period_start
+
 TESTS += $(TOP_TESTS)
 LONG_TESTS += top_goodput top_goodput_rt1 top_goodput_rt2 top_goodput_mix top_latency top_reinit_errors \
 	top_reinit_traffic
