@@ -46,6 +46,8 @@ module tb_gls_regs;
   wire [GFL_TIMER_W-1:0] cfg_init_guard;
   wire [11:0] cfg_health_window;
   wire [7:0] cfg_health_uncorr;
+  wire [15:0] cfg_health_corr;
+  wire [3:0] cfg_health_clean;
 
   // STATUS AND EVENTS
   reg [NL-1:0] sts_lane_locked;
@@ -113,6 +115,8 @@ module tb_gls_regs;
       .cfg_init_guard      (cfg_init_guard),
       .cfg_health_window   (cfg_health_window),
       .cfg_health_uncorr   (cfg_health_uncorr),
+      .cfg_health_corr     (cfg_health_corr),
+      .cfg_health_clean    (cfg_health_clean),
       .sts_lane_locked     (sts_lane_locked),
       .sts_lane_healthy    (sts_lane_healthy),
       .sts_lane_id         (sts_lane_id),
@@ -147,7 +151,7 @@ module tb_gls_regs;
   );
 
   // Every output of the unit, for the known-value check
-  wire [NL*4+2+GFL_WINDOW_W+12+4+4+8+8*GFL_TIMER_W+12+8-1:0] cfg_all = {
+  wire [NL*4+2+GFL_WINDOW_W+12+4+4+8+8*GFL_TIMER_W+12+8+16+4-1:0] cfg_all = {
     cfg_lane_tx_en,
     cfg_lane_data_en,
     cfg_lane_rate,
@@ -168,7 +172,9 @@ module tb_gls_regs;
     cfg_linkdown_timeout,
     cfg_init_guard,
     cfg_health_window,
-    cfg_health_uncorr
+    cfg_health_uncorr,
+    cfg_health_corr,
+    cfg_health_clean
   };
   wire [GFL_APB_DATA_W+3-1:0] apb_all = {prdata, pready, pslverr, irq};
 
