@@ -263,7 +263,7 @@ module tb_ref_selftest;
             payload[GFL_NAK_MAP_LSB+w*32+:32] = $urandom();
           end
         end
-        GFL_TYPE_STATUS: payload[15:0] = 16'($urandom());
+        GFL_TYPE_STATUS: payload[31:0] = $urandom();
         GFL_TYPE_INIT: payload[GFL_INIT_SENDER_UP_BIT:0] = 6'($urandom());
         default: ;
       endcase
