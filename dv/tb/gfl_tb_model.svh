@@ -1,3 +1,12 @@
+// A good STATUS flit as it reached the far RX
+typedef struct {
+  int number;
+  bit [15:0] masks;
+  bit [1:0] epoch;
+  int tx_lane;
+  longint rx_cycle;
+} gfl_tb_status_rx_t;
+
 // Flit-level model of one direction of the link: what the sender's lanes
 // carried, what the far RX got, and what the counters of both ends must show.
 class gfl_tb_dir_model;
@@ -88,6 +97,25 @@ class gfl_tb_dir_model;
   longint unexplained_replays;
   longint checked_replays;
 
+  // LINK STATE
+  // DOWN spells of the sender, whose every slot must be a DOWN INIT, and the
+  // good flits that reached the far RX, for the not-UP and stale counts
+  longint down_from[$];
+  longint down_to[$];
+  bit [1:0] down_epoch[$];
+  longint down_flits;
+  int plain_rx_at[longint];  // good DATA, NULL and NAK flits, by far RX cycle
+  int control_rx_at[longint];  // good STATUS and INIT flits
+
+  // STATUS NUMBERS
+  // Per TX lane the last number since the sender last sent INIT from a state
+  // other than UP, and the masks of every number, so that copies agree
+  int status_last[8];
+  bit [15:0] status_masks[int];
+  longint status_sent_at[int];
+  longint status_checked;
+  gfl_tb_status_rx_t status_rx[$];  // good STATUS flits at the far RX, in arrival order
+
   function new(string name, int dir, gfl_tb_env env);
     this.name = name;
     this.dir = dir;
@@ -105,6 +133,7 @@ class gfl_tb_dir_model;
     foreach (last_first[l]) begin
       last_first[l] = -1;
       mark_max[l] = -1;
+      status_last[l] = -1;
     end
   endfunction
 
@@ -126,6 +155,7 @@ class gfl_tb_dir_model;
     longint mark;
     bit in_window = counting && cycle >= window_start;
     if (!flit.crc_ok) env.error($sformatf("%s: lane %0d slot %0d flit with a bad CRC", name, lane.lane, flit.slot));
+    check_link_flit(lane, flit);
     if (epoch_known && anchored && flit.epoch != 2'(epoch)) begin
       env.error($sformatf("%s: lane %0d flit with epoch %0d in a session of epoch %0d", name,
                           lane.lane, flit.epoch, epoch));
@@ -232,6 +262,7 @@ class gfl_tb_dir_model;
     if (!dropped) rx_cw_cycles[lane.rx_lane].push_back(rx_cycle);
     foreach (record.flits[k]) begin
       gfl_ref_flit_t flit = record.flits[k];
+      if (!lost && flit.crc_ok) link_flit_arrived(lane, flit, rx_cycle);
       if (flit.ftype == GFL_TYPE_NAK && in_window) begin
         if (lost) nak_destroyed++;
         else nak_good_rx++;
@@ -498,6 +529,81 @@ class gfl_tb_dir_model;
       end
     end
     return missing;
+  endfunction
+
+  // LINK STATE CHECKS
+  // A DOWN spell runs from the cycle after LINK_CTRL bit 0 rises to two
+  // cycles after it falls. Slots formed before it are sent as formed, so
+  // the check starts two slot forming delays into it.
+  function void note_down(longint from_cycle, longint to_cycle, bit [1:0] epoch);
+    down_from.push_back(from_cycle);
+    down_to.push_back(to_cycle);
+    down_epoch.push_back(epoch);
+  endfunction
+
+  function void check_link_flit(gfl_lane_model lane, gfl_ref_flit_t flit);
+    longint margin = lane.rate == GFL_TB_NRZ ? 128 : 64;
+    foreach (down_from[i]) begin
+      if (flit.cycle < down_from[i] + margin || flit.cycle > down_to[i]) continue;
+      down_flits++;
+      if (flit.ftype != GFL_TYPE_INIT || flit.seq != GFL_SEQ_NONE || flit.ack != GFL_SEQ_NONE ||
+          flit.epoch != down_epoch[i] || flit.payload[5:0] != 6'(down_epoch[i])) begin
+        env.error($sformatf("%s: lane %0d slot %0d sent type %0d seq %0d ack %0d epoch %0d fields 0x%02h while DOWN, expected INIT with mark and ack 4095, epoch %0d and no echo",
+                            name, lane.lane, flit.slot, flit.ftype, flit.seq, flit.ack, flit.epoch,
+                            flit.payload[5:0], down_epoch[i]));
+      end
+    end
+    if (flit.ftype == GFL_TYPE_INIT && !flit.payload[GFL_INIT_SENDER_UP_BIT]) status_last[lane.lane] = -1;
+    if (flit.ftype == GFL_TYPE_STATUS) check_status_sent(lane, flit);
+  endfunction
+
+  // Copies of one STATUS leave within a few codewords of each other, so
+  // masks are compared only between copies that close
+  function void check_status_sent(gfl_lane_model lane, gfl_ref_flit_t flit);
+    int number = int'(flit.payload[GFL_STATUS_NUM_LSB+:GFL_STATUS_NUM_W]);
+    bit [15:0] masks = flit.payload[15:0];
+    int last = status_last[lane.lane];
+    status_checked++;
+    if (last >= 0 && (number == last || 16'(number - last) >= 16'd32768)) begin
+      env.error($sformatf("%s: lane %0d sent STATUS %0d after STATUS %0d", name, lane.lane, number, last));
+    end
+    status_last[lane.lane] = number;
+    if (status_masks.exists(number) && flit.cycle - status_sent_at[number] < 2000 && status_masks[number] != masks) begin
+      env.error($sformatf("%s: lane %0d STATUS %0d with masks 0x%04h, another copy had 0x%04h", name, lane.lane,
+                          number, masks, status_masks[number]));
+    end
+    status_masks[number] = masks;
+    status_sent_at[number] = flit.cycle;
+  endfunction
+
+  function void link_flit_arrived(gfl_lane_model lane, gfl_ref_flit_t flit, longint rx_cycle);
+    if (flit.ftype inside {GFL_TYPE_NULL, GFL_TYPE_DATA, GFL_TYPE_NAK}) begin
+      plain_rx_at[rx_cycle] = plain_rx_at.exists(rx_cycle) ? plain_rx_at[rx_cycle] + 1 : 1;
+    end else begin
+      control_rx_at[rx_cycle] = control_rx_at.exists(rx_cycle) ? control_rx_at[rx_cycle] + 1 : 1;
+    end
+    if (flit.ftype == GFL_TYPE_STATUS) begin
+      gfl_tb_status_rx_t entry;
+      entry.number = int'(flit.payload[GFL_STATUS_NUM_LSB+:GFL_STATUS_NUM_W]);
+      entry.masks = flit.payload[15:0];
+      entry.epoch = flit.epoch;
+      entry.tx_lane = lane.lane;
+      entry.rx_cycle = rx_cycle;
+      status_rx.push_back(entry);
+    end
+  endfunction
+
+  // Good flits of a kind that reached the far RX in a cycle range
+  function longint plain_between(longint from_cycle, longint to_cycle);
+    longint count = 0;
+    foreach (plain_rx_at[c]) if (c >= from_cycle && c <= to_cycle) count += plain_rx_at[c];
+    return count;
+  endfunction
+
+  function longint control_between(longint from_cycle, longint to_cycle);
+    longint count = 0;
+    foreach (control_rx_at[c]) if (c >= from_cycle && c <= to_cycle) count += control_rx_at[c];
+    return count;
   endfunction
 
   function longint codewords_between(int rx_lane, longint from_cycle, longint to_cycle);

@@ -3,6 +3,11 @@ class gfl_top_tests;
   gfl_tb_env env;
   gfl_tb_rng rng;
 
+  // LINK SOFT RESETS
+  longint down_from[2][$];
+  longint down_to[2][$];
+  longint back_up_at;
+
   function new(gfl_tb_env env);
     this.env = env;
     rng = new(env.seed, 3);
@@ -119,6 +124,11 @@ class gfl_top_tests;
     end
   endtask
 
+  function void expect_no_stale();
+    env.compare(0, "CNT_STALE", env.link_count[0][8], 0, 0);
+    env.compare(1, "CNT_STALE", env.link_count[1][8], 0, 0);
+  endfunction
+
   task expect_no_naks();
     for (int d = 0; d < 2; d++) begin
       if (env.model[d].nak_tx != 0 || env.model[d].replay_tx != 0) begin
@@ -134,6 +144,7 @@ class gfl_top_tests;
     env.wait_up(timeout, up_cycle);
     env.board[0].link_back_up(env.cycle);
     env.board[1].link_back_up(env.cycle);
+    back_up_at = env.cycle;
     $display("INFO link back up at cycle %0d", env.cycle);
     env.phase = "traffic";
   endtask
@@ -143,13 +154,44 @@ class gfl_top_tests;
   task link_soft_reset(int id, int hold);
     gfl_apb_req release_req;
     gfl_apb_req first_req;
+    bit [31:0] status;
+    longint from_cycle;
+    env.read(id, GFL_REG_LINK_STATUS, status);
     env.write(id, GFL_REG_LINK_CTRL, 1, GFL_APB_ACT_SOFT_RESET, 1);
+    from_cycle = env.cycle;
     env.clocks(hold);
     release_req = env.apb[id].post(1'b1, GFL_REG_LINK_CTRL, 0, 0, GFL_APB_ACT_SOFT_RESET, 0);
     first_req = env.apb[id].post(1'b0, GFL_REG_ID, 0);
     env.apb[id].wait_done(first_req);
     check_first_access(release_req, first_req, "link soft reset");
+    note_down(id, from_cycle, release_req.done_cycle + 2, status[GFL_LS_EPOCH_LSB+:2] + 2'd1);
   endtask
+
+  function void note_down(int id, longint from_cycle, longint to_cycle, bit [1:0] epoch);
+    down_from[id].push_back(from_cycle);
+    down_to[id].push_back(to_cycle);
+    env.model[id].note_down(from_cycle, to_cycle, epoch);
+  endfunction
+
+  // Counts a link soft reset of one end fixes. Its DOWN slots are INIT, so
+  // neither end drops a flit as stale, and the peer drops as not UP only
+  // what the reset end sent before its DOWN spell or after it came UP again.
+  // The reset end drops every plain flit it takes while DOWN. Decode and
+  // merge latency move a flit's classification by up to 150 cycles.
+  function void expect_link_drops(int id);
+    longint first = down_from[id][0];
+    longint lower = 0;
+    longint upper_reset = env.model[1-id].plain_between(first - 200, back_up_at);
+    longint upper_peer = env.model[id].plain_between(first - 200, back_up_at);
+    foreach (down_from[id][i]) lower += env.model[1-id].plain_between(down_from[id][i] + 3, down_to[id][i] - 150);
+    $display("INFO %0d DOWN flits checked, %0d plain flits reached the reset end while DOWN",
+             env.model[id].down_flits, lower);
+    if (env.model[id].down_flits == 0) env.error("no flit left the reset end while DOWN");
+    env.compare(id, "CNT_STALE", env.link_count[id][8], 0, 0);
+    env.compare(1 - id, "CNT_STALE", env.link_count[1-id][8], 0, 0);
+    env.compare(id, "CNT_NOT_UP_DROP", env.link_count[id][14], lower, upper_reset);
+    env.compare(1 - id, "CNT_NOT_UP_DROP", env.link_count[1-id][14], 0, upper_peer);
+  endfunction
 
   function void check_first_access(gfl_apb_req release_req, gfl_apb_req first_req, string what);
     if (first_req.setup_cycle != release_req.done_cycle + 1 || first_req.done_cycle != first_req.setup_cycle + 1) begin
@@ -518,6 +560,7 @@ class gfl_top_tests;
     wait_back_up();
     finish_traffic(1'b0, 200000);
     env.compare(1, "CNT_REINIT", env.link_count[1][12], 1, 1000);
+    expect_no_stale();
   endtask
 
   task test_link_soft_reset();
@@ -534,6 +577,7 @@ class gfl_top_tests;
     finish_traffic(1'b0, 200000);
     env.compare(0, "CNT_REINIT", env.link_count[0][12], 1, 1000);
     env.compare(1, "CNT_REINIT", env.link_count[1][12], 1, 1000);
+    expect_link_drops(0);
   endtask
 
   task test_lane_soft_reset();
@@ -580,6 +624,7 @@ class gfl_top_tests;
     wait_back_up();
     finish_traffic(1'b0, 200000);
     env.compare(1, "CNT_REINIT", env.link_count[1][12], 1, 1000);
+    expect_no_stale();
   endtask
 
   task test_init_lost();
@@ -624,6 +669,7 @@ class gfl_top_tests;
     finish_traffic(1'b0, 200000);
     env.compare(0, "CNT_REINIT", env.link_count[0][12], 4, 1000);
     env.compare(1, "CNT_REINIT", env.link_count[1][12], 1, 1000);
+    expect_link_drops(0);
   endtask
 
   task test_rx_hold_reinit();
@@ -648,6 +694,7 @@ class gfl_top_tests;
     env.sink[1].hold_low = 1'b0;
     wait_back_up();
     finish_traffic(1'b0, 200000);
+    expect_link_drops(0);
   endtask
 
   task test_holdoff_alias();
@@ -1058,6 +1105,7 @@ class gfl_top_tests;
 
   task test_reinit_during_init();
     bit [31:0] status;
+    longint from_cycle;
     handshake_setup();
     // One lane from B to A is slow, so B's epoch 0 INIT can still be on it
     // after B has moved to epoch 1.
@@ -1066,8 +1114,10 @@ class gfl_top_tests;
     $display("INFO link soft reset of B at cycle %0d during the handshake", env.cycle);
     expect_inits_in_flight(1, 6'b000011, 6'b000000, "B's INITs of epoch 0");
     env.write(1, GFL_REG_LINK_CTRL, 1, GFL_APB_ACT_SOFT_RESET, 1);
+    from_cycle = env.cycle;
     env.clocks(20);
     env.write(1, GFL_REG_LINK_CTRL, 0, GFL_APB_ACT_SOFT_RESET, 0);
+    note_down(1, from_cycle, env.cycle + 2, 2'd1);
     env.read(1, GFL_REG_LINK_STATUS, status);
     if (status[GFL_LS_EPOCH_LSB+:2] != 2'd1) env.error($sformatf("B epoch %0d after one link soft reset", status[5:4]));
     handshake_finish();
