@@ -1,0 +1,177 @@
+// Top-level tests of a peer that breaks the sequence and ack rules
+class gfl_rogue_tests extends gfl_mutkill2_tests;
+
+  function new(gfl_tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual task automatic run_more(output bit found);
+    super.run_more(found);
+    if (found) return;
+    found = 1'b1;
+    case (env.test_name)
+      "top_rogue_window_error": test_rogue_window_error();
+      "top_rogue_ack_error": test_rogue_ack_error();
+      default: found = 1'b0;
+    endcase
+  endtask
+
+  // HELPERS
+  task protocol_irq_setup();
+    for (int id = 0; id < 2; id++) begin
+      env.write(id, GFL_REG_IRQ_ENABLE, 1 << GFL_IRQ_PROTOCOL);
+      env.write(id, GFL_REG_IRQ_STATUS, 32'hff);
+    end
+    expect_protocol_irq(0, 1'b0, "before the first rogue flit");
+    expect_protocol_irq(1, 1'b0, "before the first rogue flit");
+  endtask
+
+  // IRQ_STATUS bit 3 and irq, with only bit 3 enabled
+  task expect_protocol_irq(int id, bit level, string what);
+    bit [31:0] value;
+    env.read(id, GFL_REG_IRQ_STATUS, value);
+    env.clocks(2);
+    $display("INFO %s IRQ_STATUS 0x%02h irq %b %s", id == 0 ? "A" : "B", value[7:0], env.vif[id].irq, what);
+    if (value[GFL_IRQ_PROTOCOL] != level) begin
+      env.error($sformatf("%s: IRQ_STATUS bit 3 is %b %s", id == 0 ? "A" : "B", value[GFL_IRQ_PROTOCOL], what));
+    end
+    if (env.vif[id].irq !== level) begin
+      env.error($sformatf("%s: irq is %b %s, with IRQ_ENABLE bit 3 alone set", id == 0 ? "A" : "B",
+                          env.vif[id].irq, what));
+    end
+  endtask
+
+  task wait_rogues(gfl_hook_rogue hook, int count, int timeout);
+    longint deadline = env.cycle + timeout;
+    while (hook.made.size() < count && env.cycle < deadline) env.clocks(20);
+    if (hook.made.size() < count) begin
+      env.error($sformatf("%0d of %0d rogue flits placed within %0d cycles (%0d candidates too far ahead)",
+                          hook.made.size(), count, timeout, hook.skipped));
+      return;
+    end
+    while (env.cycle < hook.made[count-1].rx_cycle + 400) env.clocks(20);
+  endtask
+
+  // Clears the protocol bit at B once its first cause is seen, and checks
+  // that irq follows
+  task clear_protocol_irq(int id);
+    env.write(id, GFL_REG_IRQ_STATUS, 1 << GFL_IRQ_PROTOCOL);
+    expect_protocol_irq(id, 1'b0, "after its W1C clear");
+  endtask
+
+  // The counters of a strict traffic test, with the protocol errors the
+  // rogue flits cause at B
+  function void check_rogue_counters(longint seq_errors, longint ack_errors);
+    for (int id = 0; id < 2; id++) begin
+      gfl_tb_dir_model out_dir = env.model[id];
+      gfl_tb_dir_model in_dir = env.model[1-id];
+      longint nak_rx = env.model[1-id].nak_good_rx;
+      longint timeouts = env.model[1-id].nak_destroyed + out_dir.destroyed_replay + 1;
+      env.compare(id, "CNT_SEQ_ERR", env.link_count[id][10], id == 1 ? seq_errors : 0, id == 1 ? seq_errors : 0);
+      env.compare(id, "CNT_ACK_ERR", env.link_count[id][11], id == 1 ? ack_errors : 0, id == 1 ? ack_errors : 0);
+      env.compare(id, "CNT_CRC_ERR", env.link_count[id][7], 0, 0);
+      env.compare(id, "CNT_TX_FLITS", env.link_count[id][0], env.board[id].accepted, env.board[id].accepted);
+      env.compare(id, "CNT_RX_FLITS", env.link_count[id][1], env.board[1-id].delivered, env.board[1-id].delivered);
+      env.compare(id, "CNT_REPLAY_FLITS", env.link_count[id][2], out_dir.replay_tx, out_dir.replay_tx);
+      env.compare(id, "CNT_NAK_TX", env.link_count[id][4], out_dir.nak_tx, out_dir.nak_tx);
+      env.compare(id, "CNT_NAK_RX", env.link_count[id][5], nak_rx, nak_rx);
+      if (timeouts < out_dir.timeout_replays) timeouts = out_dir.timeout_replays;
+      env.compare(id, "CNT_ACK_TIMEOUT", env.link_count[id][6], out_dir.timeout_replays, timeouts);
+      env.compare(id, "CNT_NAK_DROP", env.link_count[id][3], 0, out_dir.nak_drops_possible());
+      env.compare(id, "CNT_STALE", env.link_count[id][8], 0, 0);
+      env.compare(id, "CNT_DUP", env.link_count[id][9], in_dir.expected_dups(), in_dir.expected_dups());
+      env.compare(id, "CNT_REINIT", env.link_count[id][12], 0, 0);
+      env.compare(id, "CNT_LOST", env.link_count[id][13], in_dir.lost_lower_bound(), in_dir.destroyed_data);
+      env.compare(id, "CNT_NOT_UP_DROP", env.link_count[id][14], 0, 0);
+      for (int r = 0; r < 8; r++) begin
+        env.compare(id, $sformatf("LANE%0d_UNCORR", r), env.lane_count[id][r][1], in_dir.uncorr_cw[r], in_dir.uncorr_cw[r]);
+        env.compare(id, $sformatf("LANE%0d_CORRECTED", r), env.lane_count[id][r][0], in_dir.corr_symbols[r],
+                    in_dir.corr_symbols[r]);
+      end
+    end
+    for (int d = 0; d < 2; d++) begin
+      void'(env.model[d].check_replayed());
+      void'(env.model[d].check_naked());
+    end
+  endfunction
+
+  task finish_rogue(longint seq_errors, longint ack_errors);
+    env.wait_delivered(150000);
+    env.set_injection(1'b0);
+    env.phase = "drain";
+    env.clocks(3000);
+    env.read_counters();
+    check_rogue_counters(seq_errors, ack_errors);
+  endtask
+
+  // TESTS
+  // DATA numbered 1024 to 2047 past B's E takes the place of some of A's
+  // first transmissions. B drops each as a window error, counts it and
+  // raises the protocol cause, and the number it replaced is NAKed and
+  // replayed like any loss.
+  task test_rogue_window_error();
+    gfl_hook_rogue hook = new(0, GFL_ROGUE_WINDOW);
+    env.watchdog_limit = 200000;
+    set_delay(80);
+    hook.offsets = '{1024, 1536, 1900, 1300};
+    env.hook = hook;
+    env.bring_up();
+    protocol_irq_setup();
+    env.clear_counters();
+    start_traffic(4000, 1500);
+
+    env.clocks(500);
+    hook.wanted = 1;
+    hook.armed = 1'b1;
+    wait_rogues(hook, 1, 20000);
+    expect_protocol_irq(1, 1'b1, "after one window error");
+    expect_protocol_irq(0, 1'b0, "at the sender of the rogue flit");
+    clear_protocol_irq(1);
+
+    hook.wanted = 4;
+    wait_rogues(hook, 4, 40000);
+    hook.armed = 1'b0;
+    expect_protocol_irq(1, 1'b1, "after four window errors");
+    finish_rogue(hook.made.size(), 0);
+    expect_protocol_irq(0, 1'b0, "at the end, at the sender of the rogue flits");
+    foreach (hook.made[i]) begin
+      int count = env.model[0].replays.exists(hook.made[i].index) ? env.model[0].replays[hook.made[i].index] : 0;
+      $display("INFO flit %0d behind rogue seq %0d replayed %0d times", hook.made[i].index, hook.made[i].field, count);
+      if (count == 0) env.error($sformatf("flit %0d, replaced by a rogue flit, was never replayed", hook.made[i].index));
+    end
+  endtask
+
+  // Some of A's first transmissions carry an ack past B's N-1. B ignores the
+  // ack, counts it and raises the protocol cause, and the DATA is entered
+  // as usual. B's own traffic loses codewords, so acks it took wrongly
+  // would show as flits it can no longer replay.
+  task test_rogue_ack_error();
+    gfl_hook_rogue hook = new(0, GFL_ROGUE_ACK);
+    env.watchdog_limit = 200000;
+    set_delay(80);
+    for (int l = 0; l < 8; l++) set_errors(1, l, 0, 400, 0);
+    hook.offsets = '{1100, 1536, 1900, 1300};
+    env.hook = hook;
+    env.bring_up();
+    protocol_irq_setup();
+    env.clear_counters();
+    env.set_injection(1'b1);
+    start_traffic(2500, 4000);
+
+    env.clocks(500);
+    hook.wanted = 1;
+    hook.armed = 1'b1;
+    wait_rogues(hook, 1, 20000);
+    expect_protocol_irq(1, 1'b1, "after one ack past N-1");
+    expect_protocol_irq(0, 1'b0, "at the sender of the rogue ack");
+    clear_protocol_irq(1);
+
+    hook.wanted = 4;
+    wait_rogues(hook, 4, 40000);
+    hook.armed = 1'b0;
+    expect_protocol_irq(1, 1'b1, "after four acks past N-1");
+    finish_rogue(0, hook.made.size());
+    expect_protocol_irq(0, 1'b0, "at the end, at the sender of the rogue acks");
+    if (env.model[1].destroyed_data == 0) env.error("no DATA from B was lost, so no replay tested B's retired flits");
+  endtask
+endclass
