@@ -13,6 +13,7 @@ package gfl_tb_pkg;
   `include "gfl_tb_cover.svh"
   `include "gfl_tb_env.svh"
   `include "gfl_tb_hooks.svh"
+  `include "gfl_tb_rogue.svh"
   `include "gfl_tb_tests.svh"
   `include "gfl_tb_tests_selective.svh"
   `include "gfl_tb_tests_cover.svh"
@@ -20,4 +21,6 @@ package gfl_tb_pkg;
   `include "gfl_tb_tests_review3.svh"
   `include "gfl_tb_tests_mutkill.svh"
   `include "gfl_tb_tests_mutkill2.svh"
+  `include "gfl_tb_tests_rogue.svh"
+  `include "gfl_tb_tests_link.svh"
 endpackage

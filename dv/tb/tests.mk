@@ -77,7 +77,11 @@ TOP_TESTS := \
 	top_reinit_errors \
 	top_lane_shares_mix \
 	top_reinit_traffic \
-	top_nak_queue_reinit
+	top_nak_queue_reinit \
+	top_rogue_window_error \
+	top_rogue_ack_error \
+	top_status_order \
+	top_quick_link_resets
 
 TESTS += $(TOP_TESTS)
 
