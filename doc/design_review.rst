@@ -346,11 +346,12 @@ models outside CI.
        up to STATUS_PERIOD (1024 cycles), and DATA and replays go to a lane the
        far RX cannot receive.
      - minor
-     - Not fixed in the second release. STATUS ordering belongs with lane
-       health, which is the third release, and is listed in the README's known
-       issues.
-     - top_status_reorder
-     - planned
+     - Fixed in the third release. Every STATUS carries a 16-bit number, and
+       a receiver takes a STATUS only when its number is not older than the
+       last one it took since its flush, so a late copy is dropped
+       (Interface specification, INIT and STATUS flits).
+     - top_status_order
+     - in the suite
    * - 31
      - The ack timer counts while N equals O, fires just after flit 0 is
        numbered, and the replay check against the ingress N reads slot 0 a

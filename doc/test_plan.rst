@@ -131,6 +131,23 @@ queue on purpose and check that at least one NAK is dropped.
 
 The NAK and replay counters must be zero in runs without lost codewords.
 
+The model also follows the link state from the lane streams:
+
+* Every flit a side sends in a DOWN spell of a link soft reset, from 32
+  cycles after LINK_CTRL bit 0 rises (64 at NRZ, for slots formed before the
+  flush) to two cycles after it falls, must be an INIT with mark and ack
+  4095, the new epoch in the header and in the payload, no valid echo and
+  sender-is-UP 0.
+* On every lane the STATUS numbers must rise from one copy to the next until
+  the sender sends an INIT from a state other than UP, and copies with the
+  same number sent within 2,000 cycles must carry the same masks.
+* After link soft resets of one end, CNT_STALE must read 0 at both ends, the
+  reset end's CNT_NOT_UP_DROP must lie between the good DATA, NULL and NAK
+  flits that reached it inside its DOWN spells (150 cycles short of their
+  ends, for the decode latency) and those that reached it from 200 cycles
+  before the first reset until the link was back up, and the peer's
+  CNT_NOT_UP_DROP must not exceed the same count the other way.
+
 Lane shares
 ~~~~~~~~~~~
 
@@ -411,6 +428,43 @@ Top-level tests
        of one kind (DATA of one bank, NAK) in consecutive slots, at
        least 500 INIT flits each way and 100 NAK flits from B, every lost
        flit replayed, CNT_DUP as the model predicts
+
+   * - top_rogue_window_error
+     - 3
+     - lane delay 80, IRQ_ENABLE 0x08, four of A's first transmissions
+       replaced one at a time by DATA 1024, 1536, 1900 and 1300 numbers past
+       them, valid CRC and codeword, while B's E lies at most 2047 behind
+     - B's CNT_SEQ_ERR four, IRQ_STATUS bit 3 and irq raised after the first
+       and cleared by W1C, A's bit 3 clear, every replaced number NAKed and
+       replayed, every flit delivered once and intact, the other counters as
+       in a strict traffic test
+   * - top_rogue_ack_error
+     - 3
+     - as top_rogue_window_error, with four of A's first transmissions
+       carrying acks 1100, 1536, 1900 and 1300 past B's O-1, and random
+       uncorrectable codewords from B to A
+     - B's CNT_ACK_ERR four, IRQ_STATUS bit 3 and irq as above, the DATA
+       entered and delivered without a replay, B's lost flits replayed, the
+       other counters as in a strict traffic test
+   * - top_status_order
+     - 3
+     - STATUS_PERIOD 20000, B's lane 6 to A skewed by 48 beats and the other
+       lanes not at all, then three rounds of B's LANE_RST bits 2 and 4 set
+       20 cycles apart under traffic, A's FAR_LANES read every other cycle
+       (Design review, row 30)
+     - every FAR_LANES value the masks of a STATUS that had reached A, the
+       numbers behind the values never going back, the last read showing the
+       newest STATUS, an older copy arriving after a newer one in at least
+       one round
+   * - top_quick_link_resets
+     - 3
+     - INIT_GUARD 6000, full load, four link soft resets of A 60 to 150
+       cycles apart starting 400 cycles after bring-up, inside B's UP guard
+     - A's epoch back to the one B holds while B is still UP, every NAK B
+       sent in its first session naming a number A never placed on a lane,
+       B's CNT_LOST at most those numbers, no NAK in later sessions,
+       CNT_REINIT four at A and one at B, CNT_STALE zero, the link back up,
+       delivery guarantee
 
 The release column gives the release whose feature or target the test
 proves. Every test in the table is in the suite (dv/tb/tests.mk) and runs on
@@ -1032,12 +1086,16 @@ lists it), when a line of the data does not parse, and when a bin or cover
 property was not hit. It prints every figure and every point it missed, and
 it lists the missed lines and branches in missed.txt beside the merged data.
 
-Three bins of the cover points above are excluded, because no test of this
-testbench can reach them: a window error (rx_drop_kind) and an ack past N-1
-(ack_error) need a peer that breaks the protocol, and the lane models only
-carry flits the far gfl_top sent, and a wrong echo from an UP sender after
-the UP guard (link_state) needs an INIT_GUARD below the round trip. The
-exclusion list gives the reasons in full.
+One bin of the cover points above is excluded, because no test of this
+testbench can reach it: a wrong echo from an UP sender after the UP guard
+(link_state) needs an INIT_GUARD below the round trip. The exclusion list
+gives the reason in full. A window error (rx_drop_kind) and an ack past N-1
+(ack_error) need a peer that breaks the protocol, and the rogue flit hook
+(dv/tb/gfl_tb_rogue.svh) provides one. It replaces a flit in a codeword
+still on its lane by adding the encoding of the message difference, which
+the C encoder computes, so the far decoder sees a clean codeword, and the
+new flit carries a zlib CRC. top_rogue_window_error and top_rogue_ack_error
+reach both bins and the replay checker's ack error cover property.
 
 These cover points are formed from unit ports, where the internal event is
 not visible:

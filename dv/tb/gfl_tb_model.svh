@@ -533,8 +533,9 @@ class gfl_tb_dir_model;
 
   // LINK STATE CHECKS
   // A DOWN spell runs from the cycle after LINK_CTRL bit 0 rises to two
-  // cycles after it falls. Slots formed before it are sent as formed, so
-  // the check starts two slot forming delays into it.
+  // cycles after it falls. Slots formed before it are sent as formed, and a
+  // slot is formed 5 beats ahead of its first beat, about 12 beats before
+  // its last bit leaves, so the check starts about twice that into it.
   function void note_down(longint from_cycle, longint to_cycle, bit [1:0] epoch);
     down_from.push_back(from_cycle);
     down_to.push_back(to_cycle);
@@ -542,7 +543,7 @@ class gfl_tb_dir_model;
   endfunction
 
   function void check_link_flit(gfl_lane_model lane, gfl_ref_flit_t flit);
-    longint margin = lane.rate == GFL_TB_NRZ ? 128 : 64;
+    longint margin = lane.rate == GFL_TB_NRZ ? 64 : 32;
     foreach (down_from[i]) begin
       if (flit.cycle < down_from[i] + margin || flit.cycle > down_to[i]) continue;
       down_flits++;

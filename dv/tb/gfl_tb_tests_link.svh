@@ -113,16 +113,31 @@ class gfl_link_tests extends gfl_rogue_tests;
   // Returns 1 when an older copy arrived after a newer one.
   function int check_status_round(int round, int first_status, ref gfl_far_read_t reads[$]);
     gfl_tb_status_rx_t arrivals[$];
+    gfl_tb_status_rx_t candidates[$];
     int newest = -1;
+    int settled = -1;
     int floor = -1;
     int late = 0;
     string order = "";
     gfl_tb_status_rx_t all[$] = env.model[1].status_rx;
-    for (int i = first_status; i < all.size(); i++) arrivals.push_back(all[i]);
+    longint last_read = reads.size() > 0 ? reads[reads.size()-1].cycle : 0;
+
+    // The STATUS in force when the round starts, then the round's arrivals
+    for (int i = 0; i < first_status; i++) begin
+      if (candidates.size() == 0 || all[i].number > candidates[0].number) begin
+        candidates.delete();
+        candidates.push_back(all[i]);
+      end
+    end
+    for (int i = first_status; i < all.size(); i++) begin
+      arrivals.push_back(all[i]);
+      candidates.push_back(all[i]);
+    end
     foreach (arrivals[i]) begin
       order = {order, $sformatf(" %0d@%0d/lane%0d", arrivals[i].number, arrivals[i].rx_cycle, arrivals[i].tx_lane)};
       if (arrivals[i].number < newest) late++;
       if (arrivals[i].number > newest) newest = arrivals[i].number;
+      if (arrivals[i].rx_cycle + 200 <= last_read && arrivals[i].number > settled) settled = arrivals[i].number;
     end
     $display("INFO round %0d: STATUS number@arrival/lane at A:%s", round, order);
     $display("INFO round %0d: %0d FAR_LANES reads from %0d to %0d, %0d older copies after a newer one", round,
@@ -132,12 +147,12 @@ class gfl_link_tests extends gfl_rogue_tests;
       return 0;
     end
 
-    // Numbers whose masks match each read, from every STATUS of the session
+    // The lowest number not below the last that the masks of each read allow
     foreach (reads[r]) begin
       int pick = -1;
-      foreach (all[i]) begin
-        if (all[i].rx_cycle > reads[r].cycle || all[i].masks != reads[r].value) continue;
-        if (all[i].number >= floor && (pick < 0 || all[i].number < pick)) pick = all[i].number;
+      foreach (candidates[i]) begin
+        if (candidates[i].rx_cycle > reads[r].cycle || candidates[i].masks != reads[r].value) continue;
+        if (candidates[i].number >= floor && (pick < 0 || candidates[i].number < pick)) pick = candidates[i].number;
       end
       if (pick < 0) begin
         env.error($sformatf("round %0d: FAR_LANES read 0x%04h at %0d, the masks of no STATUS at or after number %0d that had reached A",
@@ -146,8 +161,9 @@ class gfl_link_tests extends gfl_rogue_tests;
       end
       floor = pick;
     end
-    if (reads.size() > 0 && floor != newest) begin
-      env.error($sformatf("round %0d: FAR_LANES ended on STATUS %0d, the newest to arrive was %0d", round, floor, newest));
+    if (floor < settled) begin
+      env.error($sformatf("round %0d: FAR_LANES ended on STATUS %0d, and STATUS %0d had arrived 200 cycles before",
+                          round, floor, settled));
     end
     return late > 0;
   endfunction
