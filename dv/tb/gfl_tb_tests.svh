@@ -159,18 +159,25 @@ class gfl_top_tests;
     env.read(id, GFL_REG_LINK_STATUS, status);
     env.write(id, GFL_REG_LINK_CTRL, 1, GFL_APB_ACT_SOFT_RESET, 1);
     from_cycle = env.cycle;
+    note_down(id, from_cycle, status[GFL_LS_EPOCH_LSB+:2] + 2'd1);
     env.clocks(hold);
     release_req = env.apb[id].post(1'b1, GFL_REG_LINK_CTRL, 0, 0, GFL_APB_ACT_SOFT_RESET, 0);
     first_req = env.apb[id].post(1'b0, GFL_REG_ID, 0);
     env.apb[id].wait_done(first_req);
     check_first_access(release_req, first_req, "link soft reset");
-    note_down(id, from_cycle, release_req.done_cycle + 2, status[GFL_LS_EPOCH_LSB+:2] + 2'd1);
+    note_up(id, release_req.done_cycle + 2);
   endtask
 
-  function void note_down(int id, longint from_cycle, longint to_cycle, bit [1:0] epoch);
+  // The spell is open until the release, so flits are checked as they leave
+  function void note_down(int id, longint from_cycle, bit [1:0] epoch);
     down_from[id].push_back(from_cycle);
-    down_to[id].push_back(to_cycle);
-    env.model[id].note_down(from_cycle, to_cycle, epoch);
+    down_to[id].push_back(64'h7fff_ffff_ffff_ffff);
+    env.model[id].note_down(from_cycle, 64'h7fff_ffff_ffff_ffff, epoch);
+  endfunction
+
+  function void note_up(int id, longint to_cycle);
+    down_to[id][down_to[id].size()-1] = to_cycle;
+    env.model[id].down_to[env.model[id].down_to.size()-1] = to_cycle;
   endfunction
 
   // Counts a link soft reset of one end fixes. Its DOWN slots are INIT, so
@@ -183,7 +190,12 @@ class gfl_top_tests;
     longint lower = 0;
     longint upper_reset = env.model[1-id].plain_between(first - 200, back_up_at);
     longint upper_peer = env.model[id].plain_between(first - 200, back_up_at);
-    foreach (down_from[id][i]) lower += env.model[1-id].plain_between(down_from[id][i] + 3, down_to[id][i] - 150);
+    foreach (down_from[id][i]) begin
+      lower += env.model[1-id].plain_between(down_from[id][i] + 3, down_to[id][i] - 150);
+      $display("INFO DOWN spell %0d to %0d: %0d INIT flits left the reset end, %0d plain flits from the peer",
+               down_from[id][i], down_to[id][i], env.model[id].inits_between(down_from[id][i], down_to[id][i], 6'h00, 6'h00),
+               env.model[1-id].plain_between(down_from[id][i], down_to[id][i]));
+    end
     $display("INFO %0d DOWN flits checked, %0d plain flits reached the reset end while DOWN",
              env.model[id].down_flits, lower);
     if (env.model[id].down_flits == 0) env.error("no flit left the reset end while DOWN");
@@ -1105,7 +1117,6 @@ class gfl_top_tests;
 
   task test_reinit_during_init();
     bit [31:0] status;
-    longint from_cycle;
     handshake_setup();
     // One lane from B to A is slow, so B's epoch 0 INIT can still be on it
     // after B has moved to epoch 1.
@@ -1114,10 +1125,10 @@ class gfl_top_tests;
     $display("INFO link soft reset of B at cycle %0d during the handshake", env.cycle);
     expect_inits_in_flight(1, 6'b000011, 6'b000000, "B's INITs of epoch 0");
     env.write(1, GFL_REG_LINK_CTRL, 1, GFL_APB_ACT_SOFT_RESET, 1);
-    from_cycle = env.cycle;
+    note_down(1, env.cycle, 2'd1);
     env.clocks(20);
     env.write(1, GFL_REG_LINK_CTRL, 0, GFL_APB_ACT_SOFT_RESET, 0);
-    note_down(1, from_cycle, env.cycle + 2, 2'd1);
+    note_up(1, env.cycle + 2);
     env.read(1, GFL_REG_LINK_STATUS, status);
     if (status[GFL_LS_EPOCH_LSB+:2] != 2'd1) env.error($sformatf("B epoch %0d after one link soft reset", status[5:4]));
     handshake_finish();

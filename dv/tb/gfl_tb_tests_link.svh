@@ -134,12 +134,13 @@ class gfl_link_tests extends gfl_rogue_tests;
       candidates.push_back(all[i]);
     end
     foreach (arrivals[i]) begin
-      order = {order, $sformatf(" %0d@%0d/lane%0d", arrivals[i].number, arrivals[i].rx_cycle, arrivals[i].tx_lane)};
+      order = {order, $sformatf(" %0d:%04h@%0d/lane%0d", arrivals[i].number, arrivals[i].masks, arrivals[i].rx_cycle,
+                                arrivals[i].tx_lane)};
       if (arrivals[i].number < newest) late++;
       if (arrivals[i].number > newest) newest = arrivals[i].number;
       if (arrivals[i].rx_cycle + 200 <= last_read && arrivals[i].number > settled) settled = arrivals[i].number;
     end
-    $display("INFO round %0d: STATUS number@arrival/lane at A:%s", round, order);
+    $display("INFO round %0d: STATUS number:masks@arrival/lane at A:%s", round, order);
     $display("INFO round %0d: %0d FAR_LANES reads from %0d to %0d, %0d older copies after a newer one", round,
              reads.size(), reads.size() > 0 ? reads[0].cycle : -1, reads.size() > 0 ? reads[reads.size()-1].cycle : -1, late);
     if (arrivals.size() == 0) begin
@@ -161,9 +162,18 @@ class gfl_link_tests extends gfl_rogue_tests;
       end
       floor = pick;
     end
-    if (floor < settled) begin
-      env.error($sformatf("round %0d: FAR_LANES ended on STATUS %0d, and STATUS %0d had arrived 200 cycles before",
-                          round, floor, settled));
+    // Numbers can share masks, so the last read need only match one at or
+    // after the newest STATUS that had arrived 200 cycles before it
+    if (reads.size() > 0 && settled >= 0) begin
+      bit current = 1'b0;
+      foreach (candidates[i]) begin
+        if (candidates[i].number >= settled && candidates[i].rx_cycle <= last_read &&
+            candidates[i].masks == reads[reads.size()-1].value) current = 1'b1;
+      end
+      if (!current) begin
+        env.error($sformatf("round %0d: FAR_LANES read 0x%04h at %0d, not the masks of STATUS %0d, which had arrived 200 cycles before, or of a later one",
+                            round, reads[reads.size()-1].value, last_read, settled));
+      end
     end
     return late > 0;
   endfunction
