@@ -350,9 +350,11 @@ models outside CI.
        far RX cannot receive.
      - minor
      - Fixed in the third release. Every STATUS carries a 16-bit number, and
-       FAR_LANES takes only a STATUS 0 to 32767 ahead of the last one kept.
+       a receiver takes a STATUS only when its number is not older than the
+       last one it took since its flush, so a late copy is dropped
+       (Interface specification, INIT and STATUS flits).
      - top_status_order
-     - planned
+     - in the suite
    * - 31
      - The ack timer counts while N equals O, fires just after flit 0 is
        numbered, and the replay check against the ingress N reads slot 0 a

@@ -13,6 +13,7 @@ package gfl_tb_pkg;
   `include "gfl_tb_cover.svh"
   `include "gfl_tb_env.svh"
   `include "gfl_tb_hooks.svh"
+  `include "gfl_tb_rogue.svh"
   `include "gfl_tb_tests.svh"
   `include "gfl_tb_tests_selective.svh"
   `include "gfl_tb_tests_cover.svh"
@@ -21,4 +22,6 @@ package gfl_tb_pkg;
   `include "gfl_tb_tests_lanes.svh"
   `include "gfl_tb_tests_reset.svh"
   `include "gfl_tb_tests_nak_timing.svh"
+  `include "gfl_tb_tests_rogue.svh"
+  `include "gfl_tb_tests_link.svh"
 endpackage
