@@ -17,6 +17,7 @@ class gfl_apb_req;
   int action;
   int action_arg;
   bit at_release;  // setup phase in the first cycle after rst_n is released
+  logic setup_irq;  // irq in the setup cycle, beside the value read
 endclass
 
 // APB master: requests run back to back in queue order, zero-wait when the
@@ -55,7 +56,11 @@ class gfl_apb_master;
 
   // rising edge
   function void sample(longint cycle);
-    if (active == null || !access_phase) return;
+    if (active == null) return;
+    if (!access_phase) begin
+      active.setup_irq = vif.irq;
+      return;
+    end
     if (vif.pready === 1'b1) begin
       active.rdata = vif.prdata;
       active.slverr = vif.pslverr;

@@ -1,3 +1,5 @@
+typedef class gfl_tb_health_model;
+
 // Flit-level model of one direction of the link: what the sender's lanes
 // carried, what the far RX got, and what the counters of both ends must show.
 class gfl_tb_dir_model;
@@ -87,6 +89,8 @@ class gfl_tb_dir_model;
   longint nak_arrival_spread;  // far RX lanes to the replay buffer, at most
   longint unexplained_replays;
   longint checked_replays;
+
+  gfl_tb_health_model health;  // far RX lanes, when a test follows them
 
   function new(string name, int dir, gfl_tb_env env);
     this.name = name;
@@ -230,6 +234,7 @@ class gfl_tb_dir_model;
       else corr_symbols[lane.rx_lane] += record.errors;
     end
     if (!dropped) rx_cw_cycles[lane.rx_lane].push_back(rx_cycle);
+    if (!dropped && health != null) health.codeword(lane.rx_lane, record.destroyed, record.errors, rx_cycle);
     foreach (record.flits[k]) begin
       gfl_ref_flit_t flit = record.flits[k];
       if (flit.ftype == GFL_TYPE_NAK && in_window) begin
@@ -506,5 +511,215 @@ class gfl_tb_dir_model;
       if (rx_cw_cycles[rx_lane][i] >= from_cycle && rx_cw_cycles[rx_lane][i] <= to_cycle) count++;
     end
     return count;
+  endfunction
+endclass
+
+// LANE HEALTH
+// The health bit of every RX lane of one receiving end, predicted from the
+// codewords its lanes decoded. The window count of a lane starts at its
+// first decoded codeword after lock, which the model learns by anchoring
+// against LANE_CNT_CODEWORDS. Until then the codewords are kept aside.
+typedef struct {
+  longint cycle;
+  bit destroyed;
+  int errors;
+} gfl_tb_cw_note_t;
+
+class gfl_tb_health_model;
+  string name;
+  int window;
+  int corr_limit;
+  int uncorr_limit;
+  int clean_need;
+
+  bit following[8];
+  gfl_tb_cw_note_t waiting[8][$];  // delivered since the window restarted, before the anchor
+  int count[8];
+  longint corrected[8];
+  int uncorrectable[8];
+  bit bad[8];
+  int clean_run[8];
+  bit healthy[8];
+  longint change_cycle[8][$];
+  bit change_value[8][$];
+  int windows_bad[8];
+  int windows_clean[8];
+  int falls_corrected[8];  // bit cleared by corrected symbols
+  int falls_uncorr[8];
+
+  function new(string name);
+    this.name = name;
+    configure(GFL_RST_HEALTH_WINDOW, GFL_RST_HEALTH_CORR, GFL_RST_HEALTH_UNCORR, GFL_RST_HEALTH_CLEAN);
+    for (int l = 0; l < 8; l++) restart(l, 1'b1, 0);
+  endfunction
+
+  // Zero acts as one in HEALTH_WINDOW and HEALTH_CLEAN
+  function void configure(int window, int corr_limit, int uncorr_limit, int clean_need);
+    this.window = window == 0 ? 1 : window;
+    this.corr_limit = corr_limit;
+    this.uncorr_limit = uncorr_limit;
+    this.clean_need = clean_need == 0 ? 1 : clean_need;
+  endfunction
+
+  // rst_n and a lane soft reset set the bit, a loss of lock clears it, and
+  // all three restart the window and the run of clean windows.
+  function void restart(int lane, bit set_bit, longint cycle);
+    following[lane] = 1'b0;
+    waiting[lane].delete();
+    count[lane] = 0;
+    corrected[lane] = 0;
+    uncorrectable[lane] = 0;
+    bad[lane] = 1'b0;
+    clean_run[lane] = 0;
+    note(lane, set_bit, cycle);
+  endfunction
+
+  function void note(int lane, bit value, longint cycle);
+    healthy[lane] = value;
+    change_cycle[lane].push_back(cycle);
+    change_value[lane].push_back(value);
+  endfunction
+
+  function void codeword(int lane, bit destroyed, int errors, longint cycle);
+    gfl_tb_cw_note_t entry;
+    if (following[lane]) begin
+      apply(lane, destroyed, errors, cycle);
+      return;
+    end
+    entry.cycle = cycle;
+    entry.destroyed = destroyed;
+    entry.errors = errors;
+    waiting[lane].push_back(entry);
+  endfunction
+
+  // A codeword that makes its window bad also ends the run of clean
+  // windows, and a window ending in that codeword counts as bad.
+  function void apply(int lane, bit destroyed, int errors, longint cycle);
+    count[lane]++;
+    if (destroyed) uncorrectable[lane]++;
+    else corrected[lane] += errors;
+    if (!bad[lane] && (corrected[lane] > corr_limit || uncorrectable[lane] > uncorr_limit)) begin
+      bad[lane] = 1'b1;
+      clean_run[lane] = 0;
+      if (healthy[lane]) begin
+        if (uncorrectable[lane] > uncorr_limit) falls_uncorr[lane]++;
+        else falls_corrected[lane]++;
+        note(lane, 1'b0, cycle);
+      end
+    end
+    if (count[lane] < window) return;
+    if (bad[lane]) windows_bad[lane]++;
+    else begin
+      windows_clean[lane]++;
+      clean_run[lane]++;
+      if (clean_run[lane] >= clean_need && !healthy[lane]) note(lane, 1'b1, cycle);
+    end
+    count[lane] = 0;
+    corrected[lane] = 0;
+    uncorrectable[lane] = 0;
+    bad[lane] = 1'b0;
+  endfunction
+
+  // decoded is the lane's LANE_CNT_CODEWORDS since the window restarted, as
+  // read in the setup cycle at_cycle. A codeword that reached the RX within
+  // margin cycles before it may or may not be counted yet, so the anchor is
+  // refused then and the caller reads again.
+  function bit anchor(int lane, longint decoded, longint at_cycle, int margin = 24);
+    longint delivered = 0;
+    longint skip;
+    gfl_tb_cw_note_t notes[$];
+    foreach (waiting[lane][i]) begin
+      if (waiting[lane][i].cycle > at_cycle - margin && waiting[lane][i].cycle <= at_cycle) return 1'b0;
+      if (waiting[lane][i].cycle <= at_cycle - margin) delivered++;
+    end
+    if (decoded > delivered) return 1'b0;
+    skip = delivered - decoded;
+    notes = waiting[lane];
+    waiting[lane].delete();
+    following[lane] = 1'b1;
+    foreach (notes[i]) if (i >= skip) apply(lane, notes[i].destroyed, notes[i].errors, notes[i].cycle);
+    $display("INFO %s health: lane %0d anchored at %0d, %0d codewords before the first decoded one", name,
+             lane, at_cycle, skip);
+    return 1'b1;
+  endfunction
+
+  function bit value_at(int lane, longint cycle);
+    bit value = 1'b1;
+    foreach (change_cycle[lane][i]) begin
+      if (change_cycle[lane][i] > cycle) break;
+      value = change_value[lane][i];
+    end
+    return value;
+  endfunction
+
+  // Values a register read set up at cycle may show, when the register
+  // follows the bit within lag cycles: bit 0 set if 0 is allowed, bit 1 if 1
+  function bit [1:0] allowed(int lane, longint cycle, int lag);
+    bit [1:0] values = 2'b00;
+    values[value_at(lane, cycle - lag)] = 1'b1;
+    foreach (change_cycle[lane][i]) begin
+      if (change_cycle[lane][i] > cycle - lag && change_cycle[lane][i] <= cycle) values[change_value[lane][i]] = 1'b1;
+    end
+    return values;
+  endfunction
+
+  function int changes(int lane);
+    return change_cycle[lane].size() - 1;
+  endfunction
+
+  function void summary();
+    for (int l = 0; l < 8; l++) begin
+      if (windows_bad[l] + windows_clean[l] == 0) continue;
+      $display("INFO %s health: lane %0d, %0d clean and %0d bad windows, %0d falls by corrected symbols, %0d by uncorrectable codewords, %0d changes",
+               name, l, windows_clean[l], windows_bad[l], falls_corrected[l], falls_uncorr[l], changes(l));
+    end
+  endfunction
+endclass
+
+// INTERRUPTS
+// Enables as last written at one end, and the rules that tie IRQ_STATUS to
+// LANE_IRQ_STATUS, the counters and the irq port.
+class gfl_tb_irq_model;
+  string name;
+  bit [7:0] enable;
+  bit [23:0] lane_enable;
+
+  function new(string name);
+    this.name = name;
+    enable = 8'h00;
+    lane_enable = GFL_RST_LANE_IRQ_ENABLE;
+  endfunction
+
+  function bit lane_cause(bit [23:0] lane_status);
+    return (lane_status & lane_enable) != 0;
+  endfunction
+
+  function bit irq_level(bit [7:0] status);
+    return (status & enable) != 0;
+  endfunction
+
+  // Link counters behind each counted cause, by index in the counter block
+  static function bit counts_for(int cause, int counter);
+    case (cause)
+      GFL_IRQ_PROTOCOL: return counter == 10 || counter == 11;
+      GFL_IRQ_ACK_TIMEOUT: return counter == 6;
+      GFL_IRQ_NAK_DROP: return counter == 3;
+      GFL_IRQ_CRC_ERR: return counter == 7;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  static function string cause_name(int cause);
+    case (cause)
+      GFL_IRQ_LINK_UP: return "LINK_UP";
+      GFL_IRQ_LINK_DOWN: return "LINK_DOWN";
+      GFL_IRQ_LANE: return "LANE";
+      GFL_IRQ_PROTOCOL: return "PROTOCOL";
+      GFL_IRQ_ACK_TIMEOUT: return "ACK_TIMEOUT";
+      GFL_IRQ_NAK_DROP: return "NAK_DROP";
+      GFL_IRQ_CRC_ERR: return "CRC_ERR";
+      GFL_IRQ_UNCORR: return "UNCORR";
+      default: return "?";
+    endcase
   endfunction
 endclass
