@@ -88,7 +88,9 @@ class gfl_cover_tests extends gfl_selective_tests;
       env.clocks(2000);
     end
     wait_back_up();
-    env.write(0, GFL_REG_IRQ_STATUS, 32'hf);
+    env.write(0, GFL_REG_LANE_IRQ_STATUS, 32'hff_ffff);
+    env.write(0, GFL_REG_IRQ_STATUS, 32'hff);
+    env.apb[0].expect_value(GFL_REG_IRQ_STATUS, 0, 1 << GFL_IRQ_LANE, "IRQ_STATUS with the lane bits clear");
     env.write(0, GFL_REG_LANE_RST, 32'h04);
     env.clocks(50);
     env.apb[0].expect_value(GFL_REG_IRQ_STATUS, 1 << GFL_IRQ_LANE, 1 << GFL_IRQ_LANE,

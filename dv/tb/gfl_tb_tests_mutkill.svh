@@ -18,18 +18,19 @@ class gfl_mutkill_tests extends gfl_review3_tests;
   endtask
 
   // HELPERS
-  task expect_irq(int id, bit [3:0] expected, bit [3:0] mask, string what);
+  task expect_irq(int id, bit [7:0] expected, bit [7:0] mask, string what);
     bit [31:0] value;
     env.read(id, GFL_REG_IRQ_STATUS, value);
-    $display("INFO %s IRQ_STATUS 0x%01h %s", id == 0 ? "A" : "B", value[3:0], what);
-    if (value[31:4] != 0 || (value[3:0] & mask) != (expected & mask)) begin
-      env.error($sformatf("%s: IRQ_STATUS read 0x%08h %s, expected 0x%01h under mask 0x%01h",
+    $display("INFO %s IRQ_STATUS 0x%02h %s", id == 0 ? "A" : "B", value[7:0], what);
+    if (value[31:8] != 0 || (value[7:0] & mask) != (expected & mask)) begin
+      env.error($sformatf("%s: IRQ_STATUS read 0x%08h %s, expected 0x%02h under mask 0x%02h",
                           id == 0 ? "A" : "B", value, what, expected, mask));
     end
   endtask
 
   task clear_irq(int id);
-    env.write(id, GFL_REG_IRQ_STATUS, 32'hf);
+    env.write(id, GFL_REG_LANE_IRQ_STATUS, 32'hff_ffff);
+    env.write(id, GFL_REG_IRQ_STATUS, 32'hff);
   endtask
 
   // A new session numbered from 0 for the model and the scoreboards, after a
@@ -68,7 +69,7 @@ class gfl_mutkill_tests extends gfl_review3_tests;
       $display("INFO %s IRQ_STATUS after rst_n: 0x%01h at %0d, 0x%01h at %0d", id == 0 ? "A" : "B",
                first_req.rdata[3:0], first_req.setup_cycle, next_req.rdata[3:0], next_req.setup_cycle);
       env.clocks(200);
-      expect_irq(id, 4'h0, 4'hf, "200 cycles after rst_n");
+      expect_irq(id, 8'h00, 8'hff, "200 cycles after rst_n");
     end
 
     // Link soft reset: the link leaves UP and every lane keeps lock
@@ -78,13 +79,13 @@ class gfl_mutkill_tests extends gfl_review3_tests;
       clear_irq(0);
       clear_irq(1);
     join
-    expect_irq(0, 4'h0, 4'hf, "with the link UP after a clear");
+    expect_irq(0, 8'h00, 8'hff, "with the link UP after a clear");
     env.write(0, GFL_REG_LINK_CTRL, 1, GFL_APB_ACT_SOFT_RESET, 1);
     env.clocks(300);
-    expect_irq(0, 4'h2, 4'hf, "during a link soft reset");
+    expect_irq(0, 8'h02, 8'hff, "during a link soft reset");
     env.write(0, GFL_REG_LINK_CTRL, 0, GFL_APB_ACT_SOFT_RESET, 0);
     wait_back_up();
-    expect_irq(0, 4'h3, 4'hf, "after the link soft reset with the link UP again");
+    expect_irq(0, 8'h03, 8'hff, "after the link soft reset with the link UP again");
     env.clocks(2000);
 
     // Lane soft reset: the lane unlocks at this end and at the far end, and
@@ -93,20 +94,20 @@ class gfl_mutkill_tests extends gfl_review3_tests;
       clear_irq(0);
       clear_irq(1);
     join
-    expect_irq(0, 4'h0, 4'hf, "before a lane soft reset");
-    expect_irq(1, 4'h0, 4'hf, "before the peer's lane soft reset");
+    expect_irq(0, 8'h00, 8'hff, "before a lane soft reset");
+    expect_irq(1, 8'h00, 8'hff, "before the peer's lane soft reset");
     env.write(0, GFL_REG_LANE_RST, 32'h08);
     env.clocks(3000);
-    expect_irq(0, 4'h4, 4'hf, "during a lane soft reset");
-    expect_irq(1, 4'h4, 4'hf, "during the peer's lane soft reset");
+    expect_irq(0, 8'h04, 8'hff, "during a lane soft reset");
+    expect_irq(1, 8'h04, 8'hff, "during the peer's lane soft reset");
     fork
       clear_irq(0);
       clear_irq(1);
     join
-    expect_irq(0, 4'h0, 4'hf, "cleared during a lane soft reset");
+    expect_irq(0, 8'h00, 8'hff, "cleared during a lane soft reset");
     env.write(0, GFL_REG_LANE_RST, 0);
     wait_field(0, GFL_REG_LANE_LOCK, 32'h08, 32'h08, 200000, "A lane 3 locked again");
-    expect_irq(0, 4'h4, 4'hf, "after lane 3 locked again");
+    expect_irq(0, 8'h04, 8'hff, "after lane 3 locked again");
   endtask
 
   // Uncorrectable codewords on every lane, two link soft resets in the middle
