@@ -11,6 +11,7 @@ package gfl_tb_pkg;
   `include "gfl_tb_model.svh"
   `include "gfl_tb_share.svh"
   `include "gfl_tb_cover.svh"
+  `include "gfl_tb_cover_irq.svh"
   `include "gfl_tb_env.svh"
   `include "gfl_tb_hooks.svh"
   `include "gfl_tb_tests.svh"
@@ -20,4 +21,6 @@ package gfl_tb_pkg;
   `include "gfl_tb_tests_review3.svh"
   `include "gfl_tb_tests_mutkill.svh"
   `include "gfl_tb_tests_mutkill2.svh"
+  `include "gfl_tb_tests_health.svh"
+  `include "gfl_tb_tests_irq.svh"
 endpackage

@@ -77,7 +77,12 @@ TOP_TESTS := \
 	top_reinit_errors \
 	top_lane_shares_mix \
 	top_reinit_traffic \
-	top_nak_queue_reinit
+	top_nak_queue_reinit \
+	top_health_corrected \
+	top_health_remove_on_irq \
+	top_irq_link_lane \
+	top_irq_errors \
+	top_irq_w1c_meet
 
 TESTS += $(TOP_TESTS)
 
