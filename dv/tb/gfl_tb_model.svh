@@ -533,6 +533,7 @@ class gfl_tb_health_model;
   int clean_need;
 
   bit following[8];
+  longint followed_until[8];  // end of the last stretch followed, -1 for none
   gfl_tb_cw_note_t waiting[8][$];  // delivered since the window restarted, before the anchor
   int count[8];
   longint corrected[8];
@@ -564,6 +565,7 @@ class gfl_tb_health_model;
   // rst_n and a lane soft reset set the bit, a loss of lock clears it, and
   // all three restart the window and the run of clean windows.
   function void restart(int lane, bit set_bit, longint cycle);
+    followed_until[lane] = following[lane] ? cycle : -1;
     following[lane] = 1'b0;
     waiting[lane].delete();
     count[lane] = 0;
@@ -632,7 +634,11 @@ class gfl_tb_health_model;
       if (waiting[lane][i].cycle > at_cycle - margin && waiting[lane][i].cycle <= at_cycle) return 1'b0;
       if (waiting[lane][i].cycle <= at_cycle - margin) delivered++;
     end
-    if (decoded > delivered) return 1'b0;
+    if (decoded > delivered) begin
+      $display("INFO %s health: lane %0d counted %0d codewords at %0d, %0d delivered by then", name, lane, decoded,
+               at_cycle, delivered);
+      return 1'b0;
+    end
     skip = delivered - decoded;
     notes = waiting[lane];
     waiting[lane].delete();
@@ -641,6 +647,10 @@ class gfl_tb_health_model;
     $display("INFO %s health: lane %0d anchored at %0d, %0d codewords before the first decoded one", name,
              lane, at_cycle, skip);
     return 1'b1;
+  endfunction
+
+  function bit followed(int lane, longint cycle);
+    return following[lane] || cycle <= followed_until[lane];
   endfunction
 
   function bit value_at(int lane, longint cycle);

@@ -132,7 +132,7 @@ class gfl_health_tests extends gfl_mutkill2_tests;
       for (int l = 0; l < 8; l++) begin
         bit [1:0] allowed;
         bit seen = local_polls[id].value[p][l];
-        if (!lanes[l] || !health.following[l]) continue;
+        if (!lanes[l] || !health.followed(l, local_polls[id].cycle[p])) continue;
         allowed = health.allowed(l, local_polls[id].cycle[p], local_lag);
         checked++;
         if (allowed[seen]) continue;
@@ -146,7 +146,9 @@ class gfl_health_tests extends gfl_mutkill2_tests;
       for (int l = 0; l < 8; l++) begin
         bit [1:0] allowed;
         bit seen = far_polls[1-id].value[p][GFL_FAR_HEALTHY_LSB+l];
-        if (!lanes[l] || !health.following[l] || !far_polls[1-id].value[p][GFL_FAR_LOCKED_LSB+l]) continue;
+        if (!lanes[l] || !health.followed(l, far_polls[1-id].cycle[p]) ||
+            !far_polls[1-id].value[p][GFL_FAR_LOCKED_LSB+l])
+          continue;
         allowed = health.allowed(l, far_polls[1-id].cycle[p], far_lag);
         checked++;
         if (allowed[seen]) continue;
@@ -251,6 +253,13 @@ class gfl_health_tests extends gfl_mutkill2_tests;
     $display("INFO errors on lane %0d stopped at %0d", lane, env.cycle);
     wait_far_bit(0, GFL_FAR_HEALTHY_LSB + lane, 1'b1, 12000, $sformatf("A: lane %0d healthy again", lane), seen);
     wait_far_bit(1, GFL_FAR_HEALTHY_LSB + lane, 1'b1, 12000, $sformatf("B: lane %0d healthy again", lane), seen);
+
+    // UNCORRECTABLE CODEWORDS PAST HEALTH_UNCORR
+    // Five in a row on A's lane 5 put three into one window wherever the
+    // window boundary falls.
+    hook.data_quota[5] = 5;
+    wait_far_bit(0, GFL_FAR_HEALTHY_LSB + 5, 1'b0, 5000, "A: lane 5 unhealthy", seen);
+    wait_far_bit(0, GFL_FAR_HEALTHY_LSB + 5, 1'b1, 12000, "A: lane 5 healthy again", seen);
     env.clocks(1500);
     stop_polls();
     stop_traffic();
@@ -274,7 +283,11 @@ class gfl_health_tests extends gfl_mutkill2_tests;
       $display("INFO %s RX lane %0d unhealthy at %0d, healthy again at %0d", who, lane,
                last_change(health, lane, 1'b0), last_change(health, lane, 1'b1));
     end
+    if (env.model[0].health.falls_uncorr[5] == 0) begin
+      env.error("B RX lane 5: the model has no fall by uncorrectable codewords, the case is not reached");
+    end
     gfl_tb_cover_irq::get().cg_health_change.sample(0);
+    gfl_tb_cover_irq::get().cg_health_change.sample(1);
     gfl_tb_cover_irq::get().cg_health_change.sample(3);
 
     // REPLAYS OF A AND NAKS OF B KEEP OFF THE LANE
