@@ -131,6 +131,35 @@ queue on purpose and check that at least one NAK is dropped.
 
 The NAK and replay counters must be zero in runs without lost codewords.
 
+Lane health
+~~~~~~~~~~~
+
+A test that follows lane health gives the model the health limits, and the
+model then applies the rule of the Interface specification (Lane ID and
+health) to every codeword a far RX lane decoded, with the corrected symbols
+and the verdict the lane model planted in it. A window starts at the first
+decoded codeword after lock. The model cannot see the lock, so it reads
+LANE_CNT_CODEWORDS of each lane before the counters are first cleared,
+with the lanes clean, at a moment when no codeword reached the lane in the
+24 cycles before the read. Every codeword delivered before that read beyond
+the count was not decoded. From then on the model knows where each window
+starts and when the health bit falls and rises, until the test reports a
+loss of lock.
+
+LOCAL_LANES read at the receiving end must match the model's bit as it
+stood up to 160 cycles before the read, which covers the decode of a
+corrected codeword. The healthy bits of FAR_LANES at the sender must match
+it as it stood up to 600 cycles before, which also covers a STATUS on the
+lanes.
+
+Interrupt checks take the enables as last written. Every read of
+IRQ_STATUS also records irq in its setup cycle, which must equal the OR of
+the value read and IRQ_ENABLE. Bit 2 must equal the OR of LANE_IRQ_STATUS
+and LANE_IRQ_ENABLE read in the next access, when nothing changes between
+them. After the counters and IRQ_STATUS are cleared together with nothing in
+flight, bits 3 to 7 must each be set exactly when one of their counters
+moved.
+
 Lane shares
 ~~~~~~~~~~~
 
@@ -412,6 +441,55 @@ Top-level tests
        least 500 INIT flits each way and 100 NAK flits from B, every lost
        flit replayed, CNT_DUP as the model predicts
 
+   * - top_health_corrected
+     - 3
+     - HEALTH_WINDOW 32, HEALTH_CORR 64, HEALTH_CLEAN 3, full load both ways.
+       Lane 2 of both directions gets correctable errors in 3% of its
+       codewords, then 1 to 15 symbols in every codeword while fourteen
+       DATA codewords of other lanes are lost, then none, then five DATA
+       codewords of A's lane 5 lost
+     - LOCAL_LANES and FAR_LANES against the health model, lane 2 unhealthy
+       and back at both ends with no uncorrectable codeword on it, lane 5
+       unhealthy and back at B, no replay
+       of A and no NAK of B on lane 2 while it is reported unhealthy (at
+       least six of each in that time), delivery and counters exact
+   * - top_health_remove_on_irq
+     - 3
+     - HEALTH_WINDOW 32, HEALTH_CORR 64, full load from A, 1 to 15 symbols
+       in every codeword of A's lane 6. B's driver takes irq (LANE only),
+       clears the health bit and removes A's TX lane 6 by the specified
+       sequence
+     - irq within 160 cycles of the model's health change, LANE_IRQ_STATUS
+       exactly the health bit and then exactly the lost-lock bit, bit 2
+       clearing by itself, goodput at least 98% of the seven-lane capacity
+       after the removal, no NAK, replay or loss
+   * - top_irq_link_lane
+     - 3
+     - reads in the first cycle after rst_n, after a lane soft reset and
+       after a link soft reset; bring-up; lane soft resets of B's lane 5
+       with every lane bit of A disabled, then of lanes 0x55 and 0xaa; every
+       lane of A to B past HEALTH_CORR and back; a link soft reset of A
+     - reset values, no wait state, LINK_UP, LINK_DOWN, lock gained, lock
+       lost and health changed on every lane at both ends, W1C, bit 2
+       following the enabled lane bits, irq following IRQ_ENABLE
+   * - top_irq_errors
+     - 3
+     - a DATA flit replaced on A's lane by a well-formed replay 1536
+       numbers ahead of E, one whose ack lies past B's N-1, one with a bad
+       CRC, an uncorrectable codeword, a lost flit with every NAK lost
+       (ACK_TIMEOUT 3000), and the NAK queue filled as in
+       top_nak_queue_full
+     - PROTOCOL, CRC_ERR and UNCORR at B, ACK_TIMEOUT and NAK_DROP at A,
+       every counted cause set exactly when its counters moved, irq
+       following IRQ_ENABLE
+   * - top_irq_w1c_meet
+     - 3
+     - back-to-back W1C writes to B's IRQ_STATUS through sixteen CRC
+       errors, then to A's LANE_IRQ_STATUS through six short lane soft
+       resets of B's lane 4
+     - one irq pulse for every event, at least one write meeting its event
+       in each part
+
 The release column gives the release whose feature or target the test
 proves. Every test in the table is in the suite (dv/tb/tests.mk) and runs on
 seed 1 unless TOP_SEED is given.
@@ -631,6 +709,24 @@ test of the suite, and make coverage fails otherwise.
      - a counter write in a cycle where the counter increments
    * - meet_w1c
      - a W1C write in the cycle its event sets the same bit
+   * - irq_cause
+     - every bit of IRQ_STATUS read as set
+   * - lane_irq
+     - every bit of LANE_IRQ_STATUS read as set
+   * - health_change
+     - a health bit falling by corrected symbols, by uncorrectable
+       codewords and by a loss of lock, and rising after clean windows
+   * - irq_meet
+     - a W1C write of IRQ_STATUS and one of LANE_IRQ_STATUS meeting the
+       event that sets the same bit, seen on irq
+   * - irq_masked
+     - a cause and a lane bit set while disabled
+   * - reset_first_access
+     - an APB access in the first cycle after rst_n, a link soft reset and
+       a lane soft reset
+
+The last six are sampled by the interrupt and health tests from what they
+read and see on irq, in dv/tb/gfl_tb_cover_irq.svh.
 
 Formal proofs
 -------------
