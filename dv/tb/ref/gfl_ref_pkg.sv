@@ -307,6 +307,7 @@ package gfl_ref_pkg;
           allowed = '0;
           allowed[GFL_STATUS_LOCKED_LSB+:GFL_STATUS_MASK_W] = '1;
           allowed[GFL_STATUS_HEALTHY_LSB+:GFL_STATUS_MASK_W] = '1;
+          allowed[GFL_STATUS_NUM_LSB+:GFL_STATUS_NUM_W] = '1;
         end
         GFL_TYPE_INIT: begin
           allowed = '0;
