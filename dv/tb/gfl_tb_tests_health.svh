@@ -429,6 +429,7 @@ class gfl_health_tests extends gfl_mutkill2_tests;
     env.compare(1, $sformatf("LANE%0d_LOCK_LOSS", lane), env.lane_count[1][lane][2], 1, 1);
     env.compare(1, $sformatf("LANE%0d_CORRECTED", lane), env.lane_count[1][lane][0], env.model[0].corr_symbols[lane],
                 env.model[0].corr_symbols[lane]);
-    env.compare(1, $sformatf("LANE%0d_UNCORR", lane), env.lane_count[1][lane][1], 0, 0);
+    // The codeword cut by the removal may be decoded as uncorrectable
+    env.compare(1, $sformatf("LANE%0d_UNCORR", lane), env.lane_count[1][lane][1], 0, 1);
   endtask
 endclass

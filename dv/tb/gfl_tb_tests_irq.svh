@@ -309,8 +309,9 @@ class gfl_irq_tests extends gfl_health_tests;
     lane_status = read_req.rdata;
     if (read_req.setup_cycle != write_req.done_cycle + 1 || read_req.done_cycle != read_req.setup_cycle + 1 ||
         read_req.slverr) begin
-      env.error($sformatf("%s: read after the write of 0x%03h set up at %0d and done at %0d, the write done at %0d",
-                          end_name(id), addr, read_req.setup_cycle, read_req.done_cycle, write_req.done_cycle));
+      env.error($sformatf("%s: read after the write of 0x%03h set up at %0d and done at %0d with pslverr %0d, the write done at %0d",
+                          end_name(id), addr, read_req.setup_cycle, read_req.done_cycle, read_req.slverr,
+                          write_req.done_cycle));
     end else begin
       gfl_tb_cover_irq::get().cg_reset_first_access.sample(kind);
     end
@@ -334,8 +335,10 @@ class gfl_irq_tests extends gfl_health_tests;
     health_clean = 2;
 
     // RST_N
-    first_reads_after_rst_n(0);
-    first_reads_after_rst_n(1);
+    fork
+      first_reads_after_rst_n(0);
+      first_reads_after_rst_n(1);
+    join
     program_health();
     set_enable(0, 8'hff);
     env.bring_up();
@@ -369,7 +372,10 @@ class gfl_irq_tests extends gfl_health_tests;
 
     // LANE_IRQ_ENABLE MASKING
     // B's lane 5 goes through a lane soft reset, and B's LANE_IRQ_STATUS is
-    // read in the first cycle after its release.
+    // read in the first cycle after its release. A decodes the codeword the
+    // reset cut, which may be uncorrectable or fail its CRC, so A's causes 6
+    // and 7 are checked against the counters.
+    clear_causes(0);
     set_lane_enable(0, 0);
     env.write(1, GFL_REG_LANE_RST, 32'h20);
     env.clocks(60);
@@ -378,12 +384,13 @@ class gfl_irq_tests extends gfl_health_tests;
       env.error($sformatf("B: LANE_IRQ_STATUS 0x%06h in the first cycle after a lane soft reset of lane 5", value));
     end
     wait_field(0, GFL_REG_LANE_LOCK, 32'h20, 32'h00, 5000, "A: lane 5 unlocked");
-    expect_irq_state(0, 0, 8'hff, lane_bits(8'h00, 8'h20, 8'h20), 24'hff_ffff, "with every lane bit disabled");
+    expect_irq_state(0, 0, 8'h3f, lane_bits(8'h00, 8'h20, 8'h20), 24'hff_ffff, "with every lane bit disabled");
     wait_field(0, GFL_REG_LANE_LOCK, 32'h20, 32'h20, 40000, "A: lane 5 locked again");
     wait_field(0, GFL_REG_LOCAL_LANES, 32'h20, 32'h20, 20000, "A: lane 5 healthy again");
-    expect_irq_state(0, 0, 8'hff, lane_bits(8'h20, 8'h20, 8'h20), 24'hff_ffff, "after lane 5 came back");
+    expect_irq_state(0, 0, 8'h3f, lane_bits(8'h20, 8'h20, 8'h20), 24'hff_ffff, "after lane 5 came back");
+    check_causes(0, "after lane 5 came back", status);
     set_lane_enable(0, 24'd1 << (GFL_LANE_IRQ_LOCK_LOST_LSB + 5));
-    expect_irq_state(0, 1 << GFL_IRQ_LANE, 8'hff, lane_bits(8'h20, 8'h20, 8'h20), 24'hff_ffff,
+    expect_irq_state(0, 1 << GFL_IRQ_LANE, 8'h3f, lane_bits(8'h20, 8'h20, 8'h20), 24'hff_ffff,
                      "with the lost-lock bit of lane 5 enabled");
     set_lane_enable(0, 24'hff_ffff);
     wait_field(1, GFL_REG_LOCAL_LANES, 32'h20, 32'h20, 40000, "B: lane 5 healthy again");
@@ -393,7 +400,10 @@ class gfl_irq_tests extends gfl_health_tests;
     // EVERY LANE: lane soft resets of B in two groups
     for (int group = 0; group < 2; group++) begin
       bit [7:0] lanes = group == 0 ? 8'h55 : 8'haa;
-      clear_irq_both();
+      fork
+        clear_causes(0);
+        clear_causes(1);
+      join
       env.write(1, GFL_REG_LANE_RST, lanes);
       env.clocks(60);
       write_then_read(1, GFL_REG_LANE_RST, 0, GFL_APB_ACT_NONE, 0, 2, value);
@@ -401,8 +411,9 @@ class gfl_irq_tests extends gfl_health_tests;
       wait_field(0, GFL_REG_LOCAL_LANES, 32'hff, 32'hff, 20000, "A: every lane healthy again");
       wait_field(1, GFL_REG_LOCAL_LANES, 32'hff, 32'hff, 60000, "B: every lane healthy again");
       for (int id = 0; id < 2; id++) begin
-        expect_irq_state(id, 1 << GFL_IRQ_LANE, 8'hff, lane_bits(lanes, lanes, lanes), 24'hff_ffff,
+        expect_irq_state(id, 1 << GFL_IRQ_LANE, 8'h3f, lane_bits(lanes, lanes, lanes), 24'hff_ffff,
                          $sformatf("after lane soft resets of B's lanes 0x%02h", lanes));
+        check_causes(id, $sformatf("after lane soft resets of B's lanes 0x%02h", lanes), status);
       end
     end
     gfl_tb_cover_irq::get().cg_health_change.sample(2);

@@ -99,7 +99,8 @@ class gfl_mutkill_tests extends gfl_review3_tests;
     env.write(0, GFL_REG_LANE_RST, 32'h08);
     env.clocks(3000);
     expect_irq(0, 8'h04, 8'hff, "during a lane soft reset");
-    expect_irq(1, 8'h04, 8'hff, "during the peer's lane soft reset");
+    // B decodes the codeword the reset cut, which may be uncorrectable
+    expect_irq(1, 8'h04, 8'h3f, "during the peer's lane soft reset");
     fork
       clear_irq(0);
       clear_irq(1);
