@@ -285,10 +285,13 @@ class gfl_health_tests extends gfl_mutkill2_tests;
     end
     if (env.model[0].health.falls_uncorr[5] == 0) begin
       env.error("B RX lane 5: the model has no fall by uncorrectable codewords, the case is not reached");
+    end else if (local_polls[1].fell_and_rose(5)) begin
+      gfl_tb_cover_irq::get().cg_health_change.sample(1);
     end
-    gfl_tb_cover_irq::get().cg_health_change.sample(0);
-    gfl_tb_cover_irq::get().cg_health_change.sample(1);
-    gfl_tb_cover_irq::get().cg_health_change.sample(3);
+    if (local_polls[0].fell_and_rose(lane) && local_polls[1].fell_and_rose(lane)) begin
+      gfl_tb_cover_irq::get().cg_health_change.sample(0);
+      gfl_tb_cover_irq::get().cg_health_change.sample(3);
+    end
 
     // REPLAYS OF A AND NAKS OF B KEEP OFF THE LANE
     foreach (hook.replays[i]) begin
@@ -375,7 +378,6 @@ class gfl_health_tests extends gfl_mutkill2_tests;
       env.error($sformatf("B: IRQ_STATUS 0x%08h with irq %b after the lane bit was cleared", req.rdata,
                           req.setup_irq));
     end
-    gfl_tb_cover_irq::get().cg_lane_irq.sample(GFL_LANE_IRQ_HEALTH_LSB + lane);
 
     // REMOVE SEQUENCE AT A
     env.write(0, GFL_REG_LANE_DATA_EN, mask, GFL_APB_ACT_DATA_EN, mask);

@@ -329,6 +329,7 @@ class gfl_irq_tests extends gfl_health_tests;
     bit [7:0] status;
     bit [31:0] value;
     bit [7:0] lost_before[2];
+    int errors_before;
     env.watchdog_limit = 300000;
     env.health_window = 16;
     health_corr = 32;
@@ -398,6 +399,7 @@ class gfl_irq_tests extends gfl_health_tests;
                      "after its own lane soft reset");
 
     // EVERY LANE: lane soft resets of B in two groups
+    errors_before = env.error_count;
     for (int group = 0; group < 2; group++) begin
       bit [7:0] lanes = group == 0 ? 8'h55 : 8'haa;
       fork
@@ -416,7 +418,7 @@ class gfl_irq_tests extends gfl_health_tests;
         check_causes(id, $sformatf("after lane soft resets of B's lanes 0x%02h", lanes), status);
       end
     end
-    gfl_tb_cover_irq::get().cg_health_change.sample(2);
+    if (env.error_count == errors_before) gfl_tb_cover_irq::get().cg_health_change.sample(2);
 
     // HEALTH ON EVERY LANE BY CORRECTED SYMBOLS
     clear_irq_both();

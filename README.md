@@ -288,6 +288,6 @@ checked which delays those arcs get at BC.
 - Layout: gfl_link_ctrl, gfl_rs_roots, gfl_rs_syndrome and gfl_rs_ribm are routed and pass. gfl_align (three attempts, best 282 router violations), gfl_regs (two, best 1,277) and gfl_fec_enc (two, best 9,933 after one detailed routing pass) are listed misses. gfl_rs_forney and the units above 40,000 cells are not laid out here (see Layout). The first three routed units were laid out under the SDC's earlier 50 ps minimum input delay from the clock port and timed again under the present SDC, so their hold buffers were placed for the earlier constraint.
 - `make gls-top` has only gfl_link_ctrl, gfl_regs and gfl_align as gates. A build with the decoder's sub-blocks added did not fit beside the layout runs, and gfl_fec_enc cannot be swapped (one netlist per LANE_ID). Its two flop cell models are our own (syn/models/asap7_flops.v), because the platform's UDP flops race the RTL in Verilator.
 - The gfl_rs_dec synthesis row and the decoders of the eight-lane gfl_top row predate the reset of the syndrome register.
-- The register file and lane health of release 3.0 are not yet in the RTL these tests ran on. HEALTH_CORR, HEALTH_CLEAN, LANE_IRQ_STATUS and LANE_IRQ_ENABLE are unmapped, IRQ_STATUS has the four causes of release 2.0, and a lane's health does not depend on corrected symbols. Until they land, top_health_corrected, top_health_remove_on_irq, top_irq_link_lane, top_irq_errors, top_irq_w1c_meet, and top_apb_regs, top_irq_after_reset and top_cover_w1c, which now check register map 3.0, fail and are listed in dv/known_failures.txt. The new tests ran on that RTL only, so they have not yet been seen to pass.
+- The register file and lane health of release 3.0 are not yet in the RTL these tests ran on. HEALTH_CORR, HEALTH_CLEAN, LANE_IRQ_STATUS and LANE_IRQ_ENABLE are unmapped, IRQ_STATUS has the four causes of release 2.0, and a lane's health does not depend on corrected symbols. Until they land, top_health_corrected, top_health_remove_on_irq, top_irq_link_lane, top_irq_errors, top_irq_w1c_meet, and top_apb_regs, top_irq_after_reset and top_cover_w1c, which now check register map 3.0, fail and are listed in dv/known_failures.txt, and the bins of their cover points in dv/coverage/known_misses.txt. The new tests ran on that RTL only, so they have not yet been seen to pass.
 - The PROTOCOL cause is raised in top_irq_errors by a test hook that adds a valid codeword onto the one carrying a chosen flit, so the far RX takes a well-formed replay 1536 numbers ahead of E, or the same flit with an ack past its N-1. The lane model has no hook of its own for this.
 - top_irq_w1c_meet sees a W1C write meet its event only through irq, with one cause enabled and writes every two cycles. A write that clears the last enabled lane bit while a lane event sets another is not arranged. The cover probe's meet_w1c point still treats IRQ_STATUS bit 2 as a W1C event bit of release 2.0.
