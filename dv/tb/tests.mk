@@ -81,7 +81,12 @@ TOP_TESTS := \
 	top_rogue_window_error \
 	top_rogue_ack_error \
 	top_status_order \
-	top_quick_link_resets
+	top_quick_link_resets \
+	top_health_corrected \
+	top_health_remove_on_irq \
+	top_irq_link_lane \
+	top_irq_errors \
+	top_irq_w1c_meet
 
 TOP_TESTS += top_nak_period_start
 
