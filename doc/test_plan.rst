@@ -1526,7 +1526,7 @@ bound checker counts, as in make test.
      - 4
      - 3
      - none
-     - M21
+     - M21 (killed since by an added test, see below)
    * - gfl_reseq
      - 2
      - 2
@@ -1547,8 +1547,9 @@ The reasons for the waived rows are in dv/mutants/waived.tsv. M26 and M32
 are proved equivalent by eqy, and M13 was judged equivalent by reasoning
 only.
 
-Five rows that survived their table tests are killed by tests added for them,
-and two more now fail their table tests on a bound checker rule.
+Six rows that survived their table tests are killed by tests added for them,
+M21 so far only in the one run described below, and two more now fail their
+table tests on a bound checker rule.
 
 .. list-table::
    :header-rows: 1
@@ -1584,30 +1585,23 @@ and two more now fail their table tests on a bound checker rule.
      - A record of the first session is read when the first NAK of the
        second session arrives, and A replays numbers 117 to 191 that were
        never lost in the second session.
+   * - M21
+     - top_nak_period_start (added)
+     - In the session after B's link soft reset, the RX NAK checker's
+       a_nak_due_requested fails at B: its own period model finds a lost
+       number due and no NAK request follows. The run stops at the
+       assertion, before the test's own check of the repeated NAK flit.
 
 top_reinit_errors also re-initializes with NAK traffic, but every NAK there
 arrives twice within a few cycles, so a record that loads one NAK late costs
 almost nothing. top_nak_queue_reinit arranges the opposite.
 
-M21 is the one known survivor, listed with its reason in
-dv/mutants/known_survivors.tsv, so make mutants reports it and passes. It is
-not known to be equivalent.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 10 24 66
-
-   * - Row
-     - Test
-     - What the test misses
-   * - M21
-     - top_random_errors
-     - The NAK period timer is left at full scale by a flush, so the first
-       period after a re-initialization is one cycle longer. No port shows
-       the extra cycle (Tests for surviving mutants). The NAK checker's
-       period rule sees it only when a number NAKed before a re-initialization
-       is still lost at a period boundary after it, which no passing test
-       arranges.
+M21 was the one known survivor. Its row was run once with the added test,
+on a copy of the tree with the row applied and a testbench built without
+coverage, and failed as above. The results table is from the run of make
+mutants before the test was added, which has not been repeated, so it
+still counts M21 as a known survivor. dv/mutants/known_survivors.tsv now
+holds no row.
 
 Cost
 ~~~~

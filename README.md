@@ -281,7 +281,7 @@ checked which delays those arcs get at BC.
 - A side sends NULL flits while DOWN. Four link soft resets of one side within one UP guard of its peer would bring its epoch back to the one the peer stored, and the peer would take those NULLs as current (doc/interface.rst, INIT and STATUS flits). Found by reasoning, no test.
 - The link model is searched to a depth of 20 rules, not exhaustively, and checks no liveness. The replay pipeline model leaves out the output queue, stale acks and the ack timer's count (doc/protocol_model.rst).
 - Mutants M13 (aligner), M32 (sprayer) and M26 (registers) survive their tests and are waived. M26 and M32 are proved equivalent by eqy on the present RTL (make mutants-eqy, not in CI). The last run, with JOBS=2 on a machine loaded by other builds, took 80 s for M26 and 4,667 s for M32, whose gfl_spray_ctrl now splits into 12,248 partitions after the INIT fill of empty slots. M13 is waived as equivalent by reasoning only.
-- M21 survives its test and is a known survivor, not known to be equivalent: a flush leaves the NAK period timer at full scale, so the first period after a re-initialization is one cycle longer, and the specification fixes no cycle of the NAK period that the ports show. It is listed in dv/mutants/known_survivors.tsv, which make mutants reports apart from kills and waivers so that CI passes. The other rows that survived their table tests are killed by tests added for them (dv/mutants/added_tests.tsv: M04, M24, M27, M31, M34) or by bound checker rules in their table tests (M29, M31), as doc/test_plan.rst (Mutants) lists. Mutants M06, M07, M20, M23 and M28 left the table because their lines were rewritten.
+- M21 (a first NAK period one cycle longer after a flush) survived its table test. The specification now places the start and end of the first NAK period after rst_n and after a re-initialization (doc/interface.rst, NAK flits), and top_nak_period_start checks them at B through NAK_PERIOD writes timed from those starts. Run once on a copy with M21 applied, the test failed on the RX NAK checker's a_nak_due_requested. The make mutants figures above predate the test and have not been rerun, and dv/mutants/known_survivors.tsv is now empty. The other rows that survived their table tests are killed by tests added for them (dv/mutants/added_tests.tsv: M04, M21, M24, M27, M31, M34) or by bound checker rules in their table tests (M29, M31), as doc/test_plan.rst (Mutants) lists. Mutants M06, M07, M20, M23 and M28 left the table because their lines were rewritten.
 - The decoder's formal proof is bounded at depth 28 at 5-beat codewords, which spans the first codeword's passage at the latency bound with four more queued behind it, but not the second codeword's latency bound or a correcting codeword that follows a correcting one.
 - make formal took 971 s on a loaded machine, and link_ctrl alone 461 s of its 600 s limit, so a proof can time out and fail the target when the machine is busy.
 - The replay buffer's proof leaves the NAK record scan open and proves the candidate check before a read against the holdoff bits as the unit holds them, but not how those bits are set, cleared and rotated, nor any ack timeout rule. The record queue and scan are proven apart (replay_nak) with free O, N and holdoff bits. The replay proof checks a replay's data against the flit written for its number only while that number has been written once since the flush (Test plan, Formal proofs).
