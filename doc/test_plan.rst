@@ -833,6 +833,9 @@ except where noted, are these:
   1024 at full size) ahead of O, N moves forward over written numbers only,
   and port 1 of the replay is taken only with port 0 (this last rule is
   checked by the sprayer's checker),
+* NAK record queue and scan: every base a multiple of 32 and N - O at most
+  the window. No bound checker states these at gfl_replay_nak. The first is
+  the NAK format and the second the new-flit buffer proof's window rule,
 * decoder: no lane soft reset after rst_n, which the bound checker does not
   need.
 
