@@ -56,6 +56,28 @@ the lane decoder against a stream built in SystemVerilog with planted faults
 (ref_lane_decoder_selftest). Vector files are written by scripts in scripts/
 with galois or zlib and committed under dv/tests/cases/.
 
+Simulation cost
+~~~~~~~~~~~~~~~
+
+We profiled the top-level testbench with perf on top_goodput. Two testbench
+costs took about half of the samples and were removed without changing a
+check:
+
+* The bound formal checkers compared client and replay data with words of
+  their 4096-entry reference arrays inside concurrent assertions. Verilator
+  keeps a sampled copy of every variable an assertion reads and refreshes it
+  at every evaluation, so it copied about 3 MB per clock edge (24% of the
+  samples). The assertions now read the looked-up words through wires, and
+  only those are sampled.
+* The reference lane decoder formatted a position string for every flit,
+  whether or not the flit broke a rule (23% of the samples, with the page
+  faults it caused). It now formats the string only for a flit it reports.
+
+After these changes the RTL model takes about 87% of the samples of
+top_goodput, half of them in the sixteen RS decoders, and the testbench about
+9%, a third of that in the C RS codec. top_traffic_pam4x8 (10,507 cycles)
+took 15.0 s of CPU time against 26.4 s before, on the same machine.
+
 Reference model
 ---------------
 
