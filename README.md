@@ -62,8 +62,8 @@ make lint elab mutants test formal coverage
 | lint | Verilator -Wall and slang on each shipped build (`rtl/*.f`) |
 | elab | Yosys read_slang of gfl_top: no latch, loop, undriven or multiply driven net |
 | mutants-eqy | eqy proofs that waived mutants are equivalent to the shipped RTL (dv/mutants/eqy/, outside CI) |
-| mutants | the mutant table's rows: the FEC units' rows each in its own copy and unit testbench, the other units' rows together in one top-level testbench build (the mutant schema) |
-| test | unit testbenches (decoder, encoder, aligner, reference codec) and the top-level tests |
+| mutants | the mutant table's rows: the FEC units' rows each in its own copy and unit testbench, the other units' rows together in one top-level testbench build (the mutant schema), each schema run ending at its first error |
+| test | unit testbenches (decoder, encoder, aligner, reference codec) and the top-level tests, the longest first |
 | formal | SymbiYosys proofs of the resequencer, link control, lane queue, new-flit buffer, replay buffer and decoder control on small harnesses (formal/) |
 | coverage | merged line, branch and cover-point coverage of the test runs, against the targets and dv/coverage/exclusions.txt |
 | model | rumur on `model/*.m` (outside CI) |
@@ -98,7 +98,11 @@ test, Verilator 5.052), except where the row says otherwise.
 | decoder, last beat in to first beat out, clean codeword | none | 3 cycles | make test (rs_dec_order) |
 | decoder, the same for a codeword that needs correction | none | 74 cycles | make test (rs_dec_order) |
 | tests | all pass | 91 passed, 0 failed, no known failures, on a clean clone | make test |
-| .ci/run on a clean clone, 8 cores, empty HOME | half an hour | 48 minutes in one run with a three-thread layout run beside it (about 15 minutes to the end of make mutants, 31 for the top-level build and make test, then formal and coverage), not met | .ci/run |
+| .ci/run on a clean clone, 8 cores, empty HOME | half an hour | 48 minutes in one run with a three-thread layout run beside it (about 15 minutes to the end of make mutants, 31 for the top-level build and make test, then formal and coverage), not met, measured before the simulation and build changes below | .ci/run |
+| make lint elab mutants test formal coverage from a clean build folder, 8 cores | 30 minutes and under 150 CPU-minutes | not measured since the simulation and build changes | make lint elab mutants test formal coverage |
+| the same on two cores (taskset -c 0,1, JOBS=2) | well under 120 minutes | not measured | make lint elab mutants test formal coverage JOBS=2 |
+| CPU time of top_traffic_pam4x8 (10,507 cycles), coverage build | reported only | 15.0 s, against 26.4 s before the simulation changes | make test (top_traffic_pam4x8) |
+| top-level testbench build with coverage, one compiler job | reported only | 14 min 53 s wall and 13.2 CPU-minutes, two of the eight -O0 groups compiled beside it and not counted, on a machine with a load of about 15 | make build/tb/Vtb_top TOP_BUILD_JOBS=1 |
 | line and branch coverage of the RTL, block | 90% | lines 1084 of 1084 (100%), branches 554 of 560 (98.9%) | make coverage |
 | cover points and bins of the test plan | all hit | 290 of 290 | make coverage |
 | formal proofs | all pass | 7 of 7 pass, 6 unbounded (link_ctrl and spray_lane by pdr, reseq_window, reseq_data, spray_ingress and replay by k-induction) and rs_dec bounded at depth 28, 160 s in all | make formal |
