@@ -292,8 +292,8 @@ package gfl_ref_pkg;
       if (record.ftype > GFL_TYPE_INIT) begin
         flag("type", $sformatf("%s: type %0d", place(count, slot), record.ftype), cycle);
       end else if (slot_valid != gfl_ref_type_valid(record.ftype)) begin
-        flag("slot_valid", $sformatf("%s: type %0d with slot-valid %0d", place(count, slot), record.ftype,
-                                     slot_valid), cycle);
+        flag("slot_valid", $sformatf("%s: type %0d with slot-valid %0d", place(count, slot),
+                                     record.ftype, slot_valid), cycle);
       end
       if (flit[GFL_HDR_RSVD_LSB+:2] != 2'b00) flag("reserved", place(count, slot), cycle);
 
@@ -318,8 +318,8 @@ package gfl_ref_pkg;
         default: ;
       endcase
       if ((payload & ~allowed) != '0) begin
-        flag("payload", $sformatf("%s: type %0d sets payload bits it does not own", place(count, slot),
-                                  record.ftype), cycle);
+        flag("payload", $sformatf("%s: type %0d sets payload bits it does not own",
+                                  place(count, slot), record.ftype), cycle);
       end
       if (record.ftype == GFL_TYPE_NAK && int'(payload[GFL_NAK_BASE_LSB+:GFL_SEQ_W]) % GFL_NAK_ALIGN != 0)
       begin
