@@ -286,6 +286,8 @@ checked which delays those arcs get at BC.
 - The link model is searched to a depth of 20 rules, not exhaustively, and checks no liveness. The replay pipeline model leaves out the output queue, stale acks and the ack timer's count (doc/protocol_model.rst).
 - Mutants M13 (aligner), M32 (sprayer) and M26 (registers) survive their tests and are waived. M26 and M32 are proved equivalent by eqy (make mutants-eqy, about 11 minutes for both, run once and not in CI), and the M32 proof was run on gfl_spray_ctrl before the INIT fill of empty slots changed that file. M13 is waived as equivalent by reasoning only.
 - M21 survives its test and is a known survivor, not known to be equivalent: a flush leaves the NAK period timer at full scale, so the first period after a re-initialization is one cycle longer, and the specification fixes no cycle of the NAK period that the ports show. It is listed in dv/mutants/known_survivors.tsv, which make mutants reports apart from kills and waivers so that CI passes. The other rows that survived their table tests are killed by tests added for them (dv/mutants/added_tests.tsv: M04, M24, M27, M31, M34) or by bound checker rules in their table tests (M29, M31), as doc/test_plan.rst (Mutants) lists. Mutants M06, M07, M20, M23 and M28 left the table because their lines were rewritten.
+- The mutant rows other than M04, M24, M27 and M34 keep the test of their unit. Each schema run now ends at its first error, but the shortest test that kills each row has not been measured, so a row may still run a longer test than it needs.
+- make lint elab mutants test formal coverage has not been timed as one command since the simulation and build changes, on eight cores or on two, so the CI targets of 30 minutes, 150 CPU-minutes and well under 120 minutes on two cores are not shown to be met.
 - The decoder's formal proof is bounded (depth 28 at 5-beat codewords).
 - The replay buffer's proof leaves the NAK record scan open, so it covers no holdoff, ack timeout or record rule, and it checks a replay's data against the flit written for its number only while that number has been written once since the flush (Test plan, Formal proofs).
 - gfl_top at eight lanes is synthesized from unit netlists (`make synth-full`), so nothing is optimized across unit boundaries, and it is timed before placement only.
