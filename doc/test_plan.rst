@@ -76,7 +76,9 @@ check:
 After these changes the RTL model takes about 87% of the samples of
 top_goodput, half of them in the sixteen RS decoders, and the testbench about
 9%, a third of that in the C RS codec. top_traffic_pam4x8 (10,507 cycles)
-took 15.0 s of CPU time against 26.4 s before, on the same machine.
+took 15.0 s of CPU time against 26.4 s before, on the same machine, and
+top_goodput took 367 s of CPU time against 1,686 s of wall time in the last CI
+run before the changes, with the same goodput figures.
 
 Reference model
 ---------------

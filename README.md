@@ -102,6 +102,8 @@ test, Verilator 5.052), except where the row says otherwise.
 | make lint elab mutants test formal coverage from a clean build folder, 8 cores | 30 minutes and under 150 CPU-minutes | not measured since the simulation and build changes | make lint elab mutants test formal coverage |
 | the same on two cores (taskset -c 0,1, JOBS=2) | well under 120 minutes | not measured | make lint elab mutants test formal coverage JOBS=2 |
 | CPU time of top_traffic_pam4x8 (10,507 cycles), coverage build | reported only | 15.0 s, against 26.4 s before the simulation changes | make test (top_traffic_pam4x8) |
+| CPU time of top_goodput (about 221,000 cycles), coverage build | reported only | 367 s, against 1,686 s of wall time in the CI run before the simulation changes, with the same goodput figures | make test (top_goodput) |
+| CPU time of top_goodput_rt1 and top_latency, coverage build | reported only | 239 s and 135 s | make test (top_goodput_rt1, top_latency) |
 | top-level testbench build with coverage, one compiler job | reported only | 14 min 53 s wall and 13.2 CPU-minutes, two of the eight -O0 groups compiled beside it and not counted, on a machine with a load of about 15 | make build/tb/Vtb_top TOP_BUILD_JOBS=1 |
 | line and branch coverage of the RTL, block | 90% | lines 1084 of 1084 (100%), branches 554 of 560 (98.9%) | make coverage |
 | cover points and bins of the test plan | all hit | 290 of 290 | make coverage |
