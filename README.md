@@ -62,8 +62,8 @@ make lint elab mutants test formal coverage
 | lint | Verilator -Wall and slang on each shipped build (`rtl/*.f`) |
 | elab | Yosys read_slang of gfl_top: no latch, loop, undriven or multiply driven net |
 | mutants-eqy | eqy proofs that waived mutants are equivalent to the shipped RTL (dv/mutants/eqy/, outside CI) |
-| mutants | the mutant table's rows: the FEC units' rows each in its own copy and unit testbench, the other units' rows together in one top-level testbench build (the mutant schema) |
-| test | unit testbenches (decoder, encoder, aligner, reference codec) and the top-level tests |
+| mutants | the mutant table's rows: the FEC units' rows each in its own copy and unit testbench, the other units' rows together in one top-level testbench build (the mutant schema), each schema run ending at its first error |
+| test | unit testbenches (decoder, encoder, aligner, reference codec) and the top-level tests, the longest first |
 | formal | SymbiYosys proofs of the resequencer, link control, lane queue, new-flit buffer, replay buffer, NAK record queue and scan, and decoder control on small harnesses (formal/) |
 | coverage | merged line, branch and cover-point coverage of the test runs, against the targets and dv/coverage/exclusions.txt |
 | model | rumur on `model/*.m` (outside CI) |
@@ -98,7 +98,13 @@ test, Verilator 5.052), except where the row says otherwise.
 | decoder, last beat in to first beat out, clean codeword | none | 3 cycles | make test (rs_dec_order) |
 | decoder, the same for a codeword that needs correction | none | 74 cycles | make test (rs_dec_order) |
 | tests | all pass | 91 passed, 0 failed, no known failures, on a clean clone | make test |
-| .ci/run on a clean clone, 8 cores, empty HOME | half an hour | 48 minutes in one run with a three-thread layout run beside it (about 15 minutes to the end of make mutants, 31 for the top-level build and make test, then formal and coverage), not met | .ci/run |
+| .ci/run on a clean clone, 8 cores, empty HOME | half an hour | 48 minutes in one run with a three-thread layout run beside it (about 15 minutes to the end of make mutants, 31 for the top-level build and make test, then formal and coverage), not met, measured before the simulation and build changes below | .ci/run |
+| make lint elab mutants test formal coverage from a clean build folder, 8 cores | 30 minutes and under 150 CPU-minutes | not measured since the simulation and build changes | make lint elab mutants test formal coverage |
+| the same on two cores (taskset -c 0,1, JOBS=2) | well under 120 minutes | not measured | make lint elab mutants test formal coverage JOBS=2 |
+| CPU time of top_traffic_pam4x8 (10,507 cycles), coverage build | reported only | 15.0 s, against 26.4 s before the simulation changes | make test (top_traffic_pam4x8) |
+| CPU time of top_goodput (about 221,000 cycles), coverage build | reported only | 367 s, against 1,686 s of wall time in the CI run before the simulation changes, with the same goodput figures | make test (top_goodput) |
+| CPU time of top_goodput_rt1 and top_latency, coverage build | reported only | 239 s and 135 s | make test (top_goodput_rt1, top_latency) |
+| top-level testbench build with coverage, one compiler job | reported only | 14 min 53 s wall and 13.2 CPU-minutes, two of the eight -O0 groups compiled beside it and not counted, on a machine with a load of about 15 | make build/tb/Vtb_top TOP_BUILD_JOBS=1 |
 | line and branch coverage of the RTL, block | 90% | lines 1084 of 1084 (100%), branches 554 of 560 (98.9%) | make coverage |
 | cover points and bins of the test plan | all hit | 290 of 290 | make coverage |
 | formal proofs | all pass | 8 of 8 pass, 7 unbounded (link_ctrl and spray_lane by pdr, reseq_window, reseq_data, spray_ingress, replay and replay_nak by k-induction) and rs_dec bounded at depth 28, which spans one 5-beat codeword in, its latency bound of 19 cycles and its 5 beats out with the queue full behind it (doc/test_plan.rst, What is not proven), 971 s in all on a machine loaded by other builds (link_ctrl 461 s of it, 6 s on a quiet machine) | make formal |
@@ -284,6 +290,8 @@ checked which delays those arcs get at BC.
 - The decoder's formal proof is bounded at depth 28 at 5-beat codewords, which spans the first codeword's passage at the latency bound with four more queued behind it, but not the second codeword's latency bound or a correcting codeword that follows a correcting one.
 - make formal took 971 s on a loaded machine, and link_ctrl alone 461 s of its 600 s limit, so a proof can time out and fail the target when the machine is busy.
 - The replay buffer's proof leaves the NAK record scan open and proves the candidate check before a read against the holdoff bits as the unit holds them, but not how those bits are set, cleared and rotated, nor any ack timeout rule. The record queue and scan are proven apart (replay_nak) with free O, N and holdoff bits. The replay proof checks a replay's data against the flit written for its number only while that number has been written once since the flush (Test plan, Formal proofs).
+- The mutant rows other than M04, M24, M27 and M34 keep the test of their unit. Each schema run now ends at its first error, but the shortest test that kills each row has not been measured, so a row may still run a longer test than it needs.
+- make lint elab mutants test formal coverage has not been timed as one command since the simulation and build changes, on eight cores or on two, so the CI targets of 30 minutes, 150 CPU-minutes and well under 120 minutes on two cores are not shown to be met.
 - gfl_top at eight lanes is synthesized from unit netlists (`make synth-full`), so nothing is optimized across unit boundaries, and it is timed before placement only.
 - Layout: gfl_link_ctrl, gfl_rs_roots, gfl_rs_syndrome and gfl_rs_ribm are routed and pass. gfl_align (three attempts, best 282 router violations), gfl_regs (two, best 1,277) and gfl_fec_enc (two, best 9,933 after one detailed routing pass) are listed misses. gfl_rs_forney and the units above 40,000 cells are not laid out here (see Layout). The first three routed units were laid out under the SDC's earlier 50 ps minimum input delay from the clock port and timed again under the present SDC, so their hold buffers were placed for the earlier constraint.
 - `make gls-top` has only gfl_link_ctrl, gfl_regs and gfl_align as gates. A build with the decoder's sub-blocks added did not fit beside the layout runs, and gfl_fec_enc cannot be swapped (one netlist per LANE_ID). Its two flop cell models are our own (syn/models/asap7_flops.v), because the platform's UDP flops race the RTL in Verilator.
