@@ -54,8 +54,10 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 3.9 [all_outputs]
 
 # RESET
-# At gfl_top, rst_n is asynchronous and enters only through gfl_reset_sync. A
-# unit synthesized or laid out on its own sees rst_sync_n on this port, a flop
-# output of gfl_reset_sync, and that net is timed only when gfl_top is one
-# design.
-set_false_path -from [get_ports rst_n]
+# A unit's rst_n is rst_sync_n, a flop output of gfl_reset_sync, so it keeps
+# the input delays above and its recovery and removal checks are timed.
+# gfl_top's own rst_n is cut because it is asynchronous and reaches only the
+# two synchronizer flops, whose second stage absorbs any metastability.
+if { [current_design] == "gfl_top" } {
+  set_false_path -from [get_ports rst_n]
+}

@@ -13,13 +13,19 @@ LINE_PATTERNS = {
     "area": re.compile(r"^area (-?\d+\.\d)$"),
     "nets": re.compile(r"^nets (\d+)$"),
     "unrouted": re.compile(r"^unrouted (\d+)$"),
-    "setup WC": re.compile(r"^setup WC " + SLACK + "$"),
-    "hold WC": re.compile(r"^hold WC " + SLACK + "$"),
-    "setup BC": re.compile(r"^setup BC " + SLACK + "$"),
-    "hold BC": re.compile(r"^hold BC " + SLACK + "$"),
-    "end": re.compile(r"^end$"),
 }
-CHECKS = ["setup WC", "hold WC", "setup BC", "hold BC"]
+CHECKS = [
+    f"{check} {corner}"
+    for corner in ("WC", "BC")
+    for check in ("setup", "hold", "recovery", "removal")
+]
+for check in CHECKS:
+    LINE_PATTERNS[check] = re.compile("^" + check + " " + SLACK + "$")
+LINE_PATTERNS["end"] = re.compile(r"^end$")
+
+# Sections of timing.rpt and the path groups each timing section must hold
+REPORT_SECTIONS = [f"SECTION {corner} {min_max}" for corner in ("WC", "BC") for min_max in ("max", "min")]
+REPORT_GROUPS = ["Path Group: core_clock", "Path Group: asynchronous"]
 DRC_METRIC = "detailedroute__route__drc_errors"
 
 
@@ -53,6 +59,26 @@ def parse_summary(path, unit):
     return fields, problems
 
 
+def check_timing_report(path, unit):
+    """Problems with the full timing report: missing file, section or path group."""
+    if not path.is_file():
+        return [f"{unit}: no timing report ({path})"]
+    text = path.read_text()
+    problems = []
+    marks = REPORT_SECTIONS + ["SECTION design rules"]
+    for title in marks:
+        if f"\n{title}\n" not in text:
+            problems.append(f"{unit}: timing report has no section {title!r}")
+    if problems:
+        return problems
+    for number, title in enumerate(REPORT_SECTIONS):
+        body = text.split(f"\n{title}\n", 1)[1].split(f"\n{marks[number + 1]}\n", 1)[0]
+        for group in REPORT_GROUPS:
+            if group not in body:
+                problems.append(f"{unit}: section {title!r} has no {group!r}")
+    return problems
+
+
 def route_drc_count(log_dir, unit):
     """Router DRC violations left after the last detailed routing pass."""
     path = log_dir / "5_2_route.json"
@@ -81,6 +107,7 @@ def main():
     paths = []
     for unit in args.units:
         fields, unit_problems = parse_summary(base / unit / "summary.txt", unit)
+        unit_problems += check_timing_report(base / unit / "timing.rpt", unit)
         drc, drc_problem = route_drc_count(base / "orfs" / "logs" / "asap7" / "gfl" / unit, unit)
         if drc_problem:
             unit_problems.append(drc_problem)
@@ -102,11 +129,10 @@ def main():
         rows.append((unit, int(fields["cells"][0]), float(fields["area"][0]), unrouted, drc, slacks))
         for check in CHECKS:
             slack, start, end = fields[check]
-            paths.append(f"{unit:<15} {check:<9} {float(slack):>8.1f}  {start} -> {end}")
+            paths.append(f"{unit:<15} {check:<12} {float(slack):>8.1f}  {start} -> {end}")
 
-    header = (
-        f"{'unit':<15} {'cells':>7} {'area um2':>9} {'unrouted':>8} {'DRC':>5} "
-        f"{'WC setup':>9} {'WC hold':>8} {'BC setup':>9} {'BC hold':>8}"
+    header = f"{'unit':<15} {'cells':>7} {'area um2':>9} {'unrouted':>8} {'DRC':>5} " + " ".join(
+        f"{check:>12}" for check in CHECKS
     )
     table = [
         "Layout at 360 MHz (2778 ps), ASAP7, after detailed routing, RCX parasitics",
@@ -117,7 +143,7 @@ def main():
     for unit, cells, area, unrouted, drc, slacks in rows:
         table.append(
             f"{unit:<15} {cells:>7} {area:>9.1f} {unrouted:>8} {drc:>5} "
-            + " ".join(f"{slack:>{width}.1f}" for slack, width in zip(slacks, (9, 8, 9, 8)))
+            + " ".join(f"{slack:>12.1f}" for slack in slacks)
         )
     table.append("")
     table.append("Worst path of each check (slack ps)")
@@ -128,7 +154,7 @@ def main():
     for unit in failing:
         table.append(f"Not clean: {unit}")
     if not problems and not failing:
-        table.append("Every unit is routed without DRC violations and meets setup and hold at WC and BC")
+        table.append("Every unit is routed without DRC violations and meets setup, hold, recovery and removal at WC and BC")
 
     text = "\n".join(table) + "\n"
     (base / args.out).write_text(text)

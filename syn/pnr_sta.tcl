@@ -55,18 +55,40 @@ foreach net [$block getNets] {
 }
 
 # SLACK
-# Path slacks are in the library unit, ps for ASAP7
-proc worst_slack { corner min_max } {
-  set path_ends [find_timing_paths -path_delay $min_max -corner $corner \
-    -group_path_count 1 -sort_by_slack]
-  if { [llength $path_ends] == 0 } {
-    return none
+# Path slacks are in the library unit, ps for ASAP7. The worst path of each
+# path group is sorted by its check, so recovery and removal on the reset pins
+# (the asynchronous group) stand apart from setup and hold.
+proc worst_slacks { corner min_max } {
+  set worst [dict create]
+  foreach path_end [find_timing_paths -path_delay $min_max -corner $corner \
+      -group_path_count 1 -sort_by_slack] {
+    set role [$path_end check_role]
+    if { [string match "*recovery*" $role] } {
+      set check recovery
+    } elseif { [string match "*removal*" $role] } {
+      set check removal
+    } elseif { $min_max == "max" } {
+      set check setup
+    } else {
+      set check hold
+    }
+    set slack [get_property $path_end slack]
+    if { [dict exists $worst $check] && [lindex [dict get $worst $check] 0] <= $slack } {
+      continue
+    }
+    set start [get_full_name [get_property $path_end startpoint]]
+    set end [get_full_name [get_property $path_end endpoint]]
+    dict set worst $check [list $slack $start $end]
   }
-  set path_end [lindex $path_ends 0]
-  set slack [get_property $path_end slack]
-  set start [get_full_name [get_property $path_end startpoint]]
-  set end [get_full_name [get_property $path_end endpoint]]
-  return [format "%.1f %s %s" $slack $start $end]
+  return $worst
+}
+
+proc slack_line { worst check corner } {
+  if { ![dict exists $worst $check] } {
+    return "$check $corner none"
+  }
+  lassign [dict get $worst $check] slack start end
+  return [format "%s %s %.1f %s %s" $check $corner $slack $start $end]
 }
 
 set summary [open $out_dir/summary.txt w]
@@ -77,21 +99,32 @@ puts $summary [format "area %.1f" $area]
 puts $summary "nets $net_count"
 puts $summary "unrouted $unrouted_count"
 foreach corner {WC BC} {
-  puts $summary "setup $corner [worst_slack $corner max]"
-  puts $summary "hold $corner [worst_slack $corner min]"
+  set late [worst_slacks $corner max]
+  set early [worst_slacks $corner min]
+  puts $summary [slack_line $late setup $corner]
+  puts $summary [slack_line $early hold $corner]
+  puts $summary [slack_line $late recovery $corner]
+  puts $summary [slack_line $early removal $corner]
 }
 puts $summary "end"
 close $summary
 
 # FULL REPORTS
+# Each corner and check has a titled section, which syn/pnr_report.py requires
 set report [open $out_dir/timing.rpt w]
 puts $report "Unit $unit after detailed routing, RCX parasitics, clock 2778 ps"
 close $report
 foreach corner {WC BC} {
   foreach min_max {max min} {
+    set report [open $out_dir/timing.rpt a]
+    puts $report "\nSECTION $corner $min_max"
+    close $report
     report_checks -path_delay $min_max -corner $corner -group_path_count 3 \
       -fields {fanout cap slew} -digits 1 >> $out_dir/timing.rpt
   }
 }
+set report [open $out_dir/timing.rpt a]
+puts $report "\nSECTION design rules"
+close $report
 report_check_types -max_slew -max_capacitance -max_fanout -violators \
   >> $out_dir/timing.rpt
