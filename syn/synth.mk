@@ -1,7 +1,6 @@
 # SYNTHESIS AND TIMING
 # Each unit is synthesized on its own top from syn/config.mk and
-# syn/constraint.sdc. gfl_top is linked from its unit netlists (synth-full)
-# or run flat with one lane (synth-top).
+# syn/constraint.sdc. gfl_top is linked from its unit netlists (synth-full).
 # FLOW_HOME is the flow directory of an OpenROAD-flow-scripts install
 SYN_BUILD = $(abspath $(BUILD))/syn
 # The longest runs come first, so that they start first
@@ -9,18 +8,17 @@ SYN_UNITS ?= gfl_rx_extract gfl_spray gfl_rs_dec gfl_replay gfl_fec_enc gfl_rese
 	gfl_regs gfl_align gfl_link_ctrl
 # The decoder's sub-blocks can be synthesized and laid out on their own
 SYN_SUB_UNITS := gfl_rs_syndrome gfl_rs_ribm gfl_rs_roots gfl_rs_forney
-SYN_ALL_UNITS := $(sort $(SYN_UNITS) $(SYN_SUB_UNITS) gfl_top)
+SYN_ALL_UNITS := $(sort $(SYN_UNITS) $(SYN_SUB_UNITS))
 SYN_JOBS ?= 2
 SYN_CORES ?= 2
 SYN_LANES ?= 8
-SYN_TOP_LANES ?= 1
 
 # Yosys's abc hangs when TERM is unset or dumb and TMPDIR is long
 SYN_ORFS = env TMPDIR=/tmp TERM=xterm $(MAKE) -j1 --no-print-directory -C $(FLOW_HOME) \
 	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_BUILD)/orfs \
 	NUM_CORES=$(SYN_CORES) SYN_NUM_LANES=$(SYN_LANES)
 
-.PHONY: synth synth-top synth-check gls gls-rams $(addprefix synth-,$(SYN_ALL_UNITS))
+.PHONY: synth synth-check gls gls-rams $(addprefix synth-,$(SYN_ALL_UNITS))
 
 synth-check:
 	@test -f "$(FLOW_HOME)/platforms/asap7/config.mk" || \
@@ -30,13 +28,6 @@ synth: synth-check
 	@mkdir -p $(SYN_BUILD)
 	-@$(MAKE) --no-print-directory -k -j$(SYN_JOBS) $(addprefix synth-,$(SYN_UNITS))
 	@$(PYTHON) syn/report.py --dir $(SYN_BUILD) --lanes $(SYN_LANES) $(SYN_UNITS)
-
-# gfl_top runs flat with one lane unless told otherwise, because the full block
-# is about 1.6 M cells. Its register to register and port to port searches are
-# skipped, as in synth-full.
-synth-top: synth-check
-	@$(MAKE) --no-print-directory synth-gfl_top SYN_LANES=$(SYN_TOP_LANES) SYN_STA_FILTERED=0
-	@$(PYTHON) syn/report.py --dir $(SYN_BUILD) --lanes $(SYN_TOP_LANES) --out report_top.txt gfl_top
 
 # FULL-SIZE BLOCK
 # gfl_top at SYN_LANES is linked from unit netlists, because one flat run of

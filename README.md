@@ -116,8 +116,8 @@ OpenSTA on ASAP7 at 2778 ps (360 MHz), the slow corner, before placement, unit
 by unit from one config and SDC (syn/config.mk, syn/constraint.sdc).
 `make synth-full` builds gfl_top at eight lanes from unit netlists, with every
 unit synthesized once per parameter set, and times the linked netlist as one
-design with the same SDC (syn/README.rst, Full-size block). `make synth-top`
-runs gfl_top flat with one lane.
+design with the same SDC (syn/README.rst, Full-size block). gfl_top has no
+flat synthesis target, because a flat run did not finish on this machine.
 
 | design | cells | flops | area um2 | worst slack ps | macros | target |
 | --- | --- | --- | --- | --- | --- | --- |
@@ -174,10 +174,9 @@ searches of syn/sta.tcl (SYN_STA_FILTERED=0), because a search from a list of
 start pins did not finish on either of them in about 20 minutes. The other unit
 rows are complete `make synth-<unit>` runs.
 
-The one-lane target (`make synth-top`) was not rerun on this RTL, so the table
-has no one-lane row. Its last complete run was on the first release's RTL, and
-a run on later RTL was stopped after about 95 minutes, still in technology
-mapping.
+The flat one-lane target was dropped. Its last complete run was on the first
+release's RTL, and a run on later RTL was stopped after about 95 minutes,
+still in technology mapping.
 
 ## Layout
 
