@@ -20,4 +20,5 @@ package gfl_tb_pkg;
   `include "gfl_tb_tests_review3.svh"
   `include "gfl_tb_tests_mutkill.svh"
   `include "gfl_tb_tests_mutkill2.svh"
+  `include "gfl_tb_tests_range.svh"
 endpackage

@@ -89,10 +89,17 @@ module tb_top;
     end
   end
 
+  gfl_range_tests range_tests;
+
   initial begin
     env = new(port_a, port_b);
-    tests = new(env);
-    tests.run();
+    if (gfl_range_tests::owns(env.test_name)) begin
+      range_tests = new(env);
+      range_tests.run();
+    end else begin
+      tests = new(env);
+      tests.run();
+    end
     $finish;
   end
 endmodule
