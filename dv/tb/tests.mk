@@ -100,3 +100,29 @@ $(TOP_TESTS): $(TOP_TB)
 .PHONY: test-top
 test-top:
 	@$(MAKE) --no-print-directory test TESTS="$(TOP_TESTS)"
+
+# RANGE
+# make range runs every row of the range table on the one top-level build,
+# outside CI. The named points below are its worst rows, with a shorter
+# window, and run in the suite.
+RANGE_POINTS := dv/tb/range_points.txt
+
+.PHONY: range
+range: $(TOP_TB)
+	@JOBS=$(JOBS) RANGE_SELECT='$(RANGE_SELECT)' scripts/run_range.sh $(RANGE_POINTS) $(TOP_TB) $(VRUN) +seed=$(TOP_SEED)
+
+RANGE_TESTS := \
+	top_range_worst_nrz1 \
+	top_range_worst_nrz257 \
+	top_range_worst_pam4x8 \
+	top_one_bank_7lanes \
+	top_one_bank_8lanes
+
+RANGE_ARGS_top_range_worst_nrz1 := +lanes=20 +nrz=20 +skew=0,0,0,0,0,0,0,0 +loops=min
+RANGE_ARGS_top_range_worst_nrz257 := +lanes=a4 +nrz=a4 +skew=0,0,44,0,0,0,0,48 +loops=1us
+RANGE_ARGS_top_range_worst_pam4x8 := +lanes=ff +nrz=00 +skew=39,9,7,8,48,6,48,0 +loops=2us
+
+TESTS += $(RANGE_TESTS)
+
+$(RANGE_TESTS): $(TOP_TB)
+	@scripts/run_one.sh $@ $(TOP_TB) $(VRUN) +test=$@ +seed=$(TOP_SEED) $(RANGE_ARGS_$@)
