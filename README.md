@@ -33,11 +33,19 @@ in Verilog-2005 for one 360 MHz core clock on ASAP7.
   each 512-bit map, per-number holdoff at the TX and NAK timers at the RX, and
   an ack timeout that replays the oldest flit alone. Every replay and every NAK
   is sent twice, on two lanes.
-- Replays and NAKs go to data lanes that the far RX reports locked and healthy.
+- Lane health per RX lane over windows of codewords, from the decoder's
+  corrected symbols and uncorrectable codewords against programmable limits,
+  with a programmable run of clean windows before a lane is healthy again.
+- Replays and NAKs go to data lanes that the far RX reports locked and healthy
+  in numbered STATUS flits, which never turn FAR_LANES back to an older report.
   Lanes are added and removed under traffic by register writes (LANE_TX_EN,
   LANE_DATA_EN), with per-lane TX data counters to follow each step.
-- Three-way INIT handshake with 2-bit epochs, link and per-lane soft resets.
-- APB registers, per-lane and link counters, interrupts; C header in `sw/gfl_regs.h`.
+- Three-way INIT handshake with 2-bit epochs, link and per-lane soft resets. A
+  DOWN side sends only INIT, so quick repeated resets leave the peer nothing to
+  take as current.
+- APB registers (register map 3.0), per-lane and link counters, eight
+  interrupt causes with per-lane lock and health causes; C header in
+  `sw/gfl_regs.h`.
 
 ## Documents
 
