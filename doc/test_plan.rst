@@ -411,6 +411,24 @@ Top-level tests
        of one kind (DATA of one bank, NAK) in consecutive slots, at
        least 500 INIT flits each way and 100 NAK flits from B, every lost
        flit replayed, CNT_DUP as the model predicts
+   * - top_range_worst_nrz1, top_range_worst_nrz257, top_range_worst_pam4x8
+     - 3
+     - one loop each of rows of the range grid (Goodput over the range)
+     - within 2% of the summed lane capacity in both directions, zero NAKs
+       and replays, lane shares, every counter as the model predicts
+   * - top_one_bank_7lanes, top_one_bank_8lanes
+     - 2
+     - lanes 0 to 6, or all eight, at PAM4 with random skew up to 48 beats
+       and two lanes exactly 48 beats apart, a lane delay of 80 cycles and
+       full load both ways, then 24 rounds of 32 of A's first
+       transmissions of one bank, four numbers apart, made to fail only
+       their CRC at B by a codeword added onto their lane's codeword (one
+       per codeword, so a second chosen flit in it stays intact), the bank
+       turning every round
+     - delivery guarantee, no NAK naming a flit the lanes delivered intact,
+       every spoiled flit replayed exactly twice and no other number replayed, no NAK from A and no replay from B, B's
+       CNT_CRC_ERR equal to the flits changed, every counter as the model
+       predicts
 
 The release column gives the release whose feature or target the test
 proves. Every test in the table is in the suite (dv/tb/tests.mk) and runs on
@@ -970,6 +988,94 @@ directions. The summed lane capacity in flits per cycle is
 C = sum of 5 r / (34 + 1/N) over the lanes, where r is 0.922 for PAM4 and 0.461
 for NRZ and N is MARKER_IVL. Goodput at B's RX client must be at least 98% of
 C in every configuration. Each window also checks the lane shares.
+
+Goodput over the range
+~~~~~~~~~~~~~~~~~~~~~~
+
+The range grid holds error-free goodput to within 2% of C at every lane
+count from 1 to 8, on the lowest lanes and on other lane sets, at PAM4, NRZ
+and mixed rates, with 48 beats of skew and at the shortest, 1 us and 2 us
+complete loops. Its configurations are the rows of dv/tb/range_points.txt,
+which scripts/gen_range_points.py draws from a fixed seed. Each lane count
+has three rows:
+
+* all PAM4 on the lowest lanes,
+* all NRZ on a set of other lanes,
+* a mix on a third set, with a random part of its lanes at NRZ.
+
+One lane has no mix, so its third row is PAM4 on another lane, and all three
+rows of eight lanes use every lane. One row of three lanes is lanes 2, 5 and
+7. Skews are drawn per lane from 0 to 48 beats, and in every row of two or
+more lanes one lane is placed at 0 and another at exactly 48. Both directions
+have the same skews.
+
+Every row is one run of the top-level build (top_range with +lanes, +nrz,
++skew and +loops). Both ends enable only the row's lanes in LANE_TX_EN and
+LANE_DATA_EN, and STATUS_PERIOD stays at its reset value of 1024. The loop
+probe of top_goodput first measures the shortest loop at a lane delay of one
+cycle, and then the lane delay is raised until the loop is within 4 cycles of
+360 cycles (1 us) and then of 720 cycles (2 us), from a first guess of half
+the shortfall. Both clients then run at full load with RX clients always
+ready and no errors, and at each loop in turn goodput is counted at each RX
+client from 4 loops plus 2,000 cycles after the delay change, over
+2,000 / C cycles and at least 6,000, so that every window holds at least 2,000
+flits. NAK_PERIOD is set as in top_goodput.
+
+Each loop prints one RANGE line with the lane set, the NRZ lanes, the skews,
+the loop and its lane delay, both goodput figures against C and pass or
+miss. A point misses when either direction is below 98% of C, or when the
+loop found is not within 4 cycles of its target. The run itself must also
+pass as any test does, with every flit delivered in order, no NAK or replay,
+the lane shares and every counter as the model predicts.
+
+make range runs the rows JOBS at a time (scripts/run_range.sh, RANGE_SELECT
+takes a pattern of row names), prints the lines in table order and fails on
+a miss, a missing line or a failed run. It is not part of CI. The suite runs
+the worst rows instead as named tests (top_range_worst_*), which take the
+same plusargs from dv/tb/tests.mk, measure one loop each and count over
+1,500 / C cycles and at least 5,000.
+
+The named points gave these figures on seed 1, the same in both directions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 20 20
+
+   * - Test
+     - Lanes, rates, skew
+     - Loop
+     - Goodput against C
+   * - top_range_worst_nrz1
+     - lane 5, NRZ
+     - shortest, 193 cycles
+     - 98.54%
+   * - top_range_worst_nrz257
+     - lanes 2, 5 and 7, NRZ, skews 44, 0 and 48
+     - 1 us, 364 cycles
+     - 98.60%
+   * - top_range_worst_pam4x8
+     - all eight, PAM4, skews up to 48
+     - 2 us, 717 cycles
+     - 99.15%
+
+The rows were picked before the grid had run, as the points with the least
+room: one NRZ lane has the largest STATUS share at the reset STATUS_PERIOD
+(one flit in 1,024 cycles against 0.068 flits per cycle, 1.4% of C), and
+eight PAM4 lanes at 2 us carry the most flits in flight. Each took 82 to 96 s
+of CPU time.
+
+make range has not yet been run over the whole table. On seed 1, 8 of the 24
+rows ran to the end (n2_mix_35, n4_pam4_0123, n5_mix_02346, n6_nrz_023567,
+n7_mix_0123567 and the three rows of eight lanes), each in 186 to 257 s of
+CPU time, so the whole table needs about 80 minutes of CPU. Every point they
+measured was within 2% of C, from 98.20% to 99.52%. The lowest in-target
+point is six NRZ lanes at the shortest loop (244 cycles), 98.45% from B to
+A, and all-NRZ rows sit at 98.2% to 98.7%, since STATUS at the reset
+STATUS_PERIOD takes 1.4% of an NRZ lane. Six of the 24 points missed their
+loop, not their goodput: the search ended at 366, 375 and 383 cycles for
+1 us and at 732, 736 and 742 cycles for 2 us. The probe's samples spread over
+about 100 cycles under 48 beats of skew, and the search never lowers the
+delay once past the target, so it cannot promise a loop within 4 cycles.
 
 Coverage
 --------

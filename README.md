@@ -67,6 +67,7 @@ make lint elab mutants test formal coverage
 | formal | SymbiYosys proofs of the resequencer, link control, lane queue, new-flit buffer, replay buffer and decoder control on small harnesses (formal/) |
 | coverage | merged line, branch and cover-point coverage of the test runs, against the targets and dv/coverage/exclusions.txt |
 | model | rumur on `model/*.m` (outside CI) |
+| range | the range grid of dv/tb/range_points.txt on one top-level build, JOBS runs at a time, one line per configuration and loop (outside CI) |
 | synth | Yosys and OpenSTA on ASAP7 at 360 MHz, unit by unit (outside CI) |
 | synth-full | gfl_top at eight lanes linked from its unit netlists and timed as one design (outside CI) |
 | pnr | the OpenROAD flow to detailed routing for the units in PNR_UNITS (outside CI) |
@@ -94,6 +95,10 @@ test, Verilator 5.052), except where the row says otherwise.
 | the same at 2 us of lane round trip (loop of 984 cycles) | reported only | 62.8% (A to B), 61.9% (B to A) | make test (top_goodput_rt2) |
 | error-free goodput against summed lane capacity at the shortest, 1 us and 2 us loops | within 2% | 99.2% to 99.3% | make test (top_goodput) |
 | goodput against summed lane capacity, 1, 2, 4 and 8 lanes, PAM4, NRZ and mixed | within 2% | 98.99% to 100.5% | make test (top_goodput_mix) |
+| error-free goodput against summed lane capacity, one NRZ lane (lane 5), shortest loop (193 cycles), the lowest of the range points measured | within 2% | 98.54% (A to B and B to A) | make test (top_range_worst_nrz1) |
+| the same, lanes 2, 5 and 7 at NRZ, 48 beats of skew, 1 us loop (364 cycles) | within 2% | 98.60% (A to B and B to A) | make test (top_range_worst_nrz257) |
+| the same, eight PAM4 lanes, 48 beats of skew, 2 us loop (717 cycles) | within 2% | 99.15% (A to B and B to A) | make test (top_range_worst_pam4x8) |
+| the range grid, 8 of its 24 configurations (2, 4, 5, 6, 7 and 8 lanes) at three loops each, worst point: six NRZ lanes (0, 2, 3, 5, 6, 7), 48 beats of skew, shortest loop (244 cycles), B to A | within 2% | 98.45%, every point 98.20% to 99.52%, 6 of 24 points off their loop by 6 to 23 cycles (a listed miss) | make range (RANGE_SELECT, seed 1) |
 | goodput after a lane is added under traffic, against the new capacity | reported only | 99.7% before and after | make test (top_lane_add) |
 | decoder, last beat in to first beat out, clean codeword | none | 3 cycles | make test (rs_dec_order) |
 | decoder, the same for a codeword that needs correction | none | 74 cycles | make test (rs_dec_order) |
@@ -275,7 +280,9 @@ checked which delays those arcs get at BC.
 ## Known issues
 
 - CNT_NAK_DROP is checked against a bound, not an exact count, because the specification drops a NAK at a full record queue without bounding how often that happens. Under the error rates of top_random_errors and top_reinit_errors the bound allows 25 to 75 drops where the design makes a few, so there the counter gets little more than a range check (Test plan, Reference model).
-- The RX lane queues are two flits deep because the sprayer never sends two flits of one kind (DATA of one bank or NAK) in consecutive slots of a lane, and the RX merge pairs INIT flits (doc/architecture.rst, Slot alternation). That depth comes from a cycle model with random lane skews and kinds and a local search, not from a proof, and DATA of one bank on seven or eight lanes has no directed top-level test.
+- The RX lane queues are two flits deep because the sprayer never sends two flits of one kind (DATA of one bank or NAK) in consecutive slots of a lane, and the RX merge pairs INIT flits (doc/architecture.rst, Slot alternation). That depth comes from a cycle model with random lane skews and kinds and a local search, not from a proof. top_one_bank_7lanes and top_one_bank_8lanes put replays of one bank on seven and eight lanes at 48 beats of skew and check at the ports that nothing but the spoiled flits is NAKed, replayed or lost. On seed 1, 568 (seven lanes) and 540 (eight lanes) of 768 chosen flits failed their CRC, each was replayed exactly twice, no other number was NAKed or replayed and every counter matched the model, but the ports cannot show the queue depth itself.
+- The reference lane decoder (dv/tb/ref) still expects a STATUS flit to leave its payload clear, while the RTL now numbers STATUS flits, so it reports a format error for every STATUS on every lane ("type 3 sets payload bits it does not own"). top_range_worst_nrz1, top_range_worst_nrz257, top_range_worst_pam4x8, top_one_bank_7lanes and top_one_bank_8lanes fail on those errors alone and are listed in dv/known_failures.txt until the decoder follows the STATUS format. In their runs the goodput checks passed and every counter matched the model.
+- The range grid (make range) was run on 8 of its 24 configurations only (doc/test_plan.rst, Goodput over the range). Six of their 24 points missed their loop, not their goodput: the lane delay search stopped 6 to 23 cycles from the 1 us or 2 us loop, because the loop probe's samples spread over about 100 cycles under 48 beats of skew and the search never lowers the delay. All-NRZ configurations sit at 98.2% to 98.7% of the summed lane capacity, close to the 98% line, mainly because STATUS at the reset STATUS_PERIOD takes 1.4% of an NRZ lane.
 - STATUS flits carry no order, so a STATUS overtaken by an older copy on a slower lane can leave FAR_LANES stale until the next STATUS (Design review row 30, no test). This belongs with lane health in the third release.
 - The five counterexamples of the replay pipeline model (Design review rows 31 to 35) are fixed by design and checked by the model and the bound checkers. Rows 31 to 34 each have a directed test (top_timeout_first_flit, top_recheck_waiting, top_ready_sees_beat, top_clear_delayed), but the ports cannot show that a waiting read was rechecked (row 32), which only the replay checker asserts.
 - A side sends NULL flits while DOWN. Four link soft resets of one side within one UP guard of its peer would bring its epoch back to the one the peer stored, and the peer would take those NULLs as current (doc/interface.rst, INIT and STATUS flits). Found by reasoning, no test.
