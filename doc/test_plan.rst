@@ -411,7 +411,8 @@ Top-level tests
        of one kind (DATA of one bank, NAK) in consecutive slots, at
        least 500 INIT flits each way and 100 NAK flits from B, every lost
        flit replayed, CNT_DUP as the model predicts
-   * - top_range_worst_nrz1, top_range_worst_nrz257, top_range_worst_pam4x8
+   * - top_range_worst_nrz1, top_range_worst_nrz257, top_range_worst_nrz6,
+       top_range_worst_pam4x8
      - 3
      - one loop each of rows of the range grid (Goodput over the range)
      - within 2% of the summed lane capacity in both directions, zero NAKs
@@ -1035,7 +1036,8 @@ the worst rows instead as named tests (top_range_worst_*), which take the
 same plusargs from dv/tb/tests.mk, measure one loop each and count over
 1,500 / C cycles and at least 5,000.
 
-The named points gave these figures on seed 1, the same in both directions.
+The named points gave these figures on seed 1, the same in both directions
+unless the row gives two.
 
 .. list-table::
    :header-rows: 1
@@ -1057,12 +1059,20 @@ The named points gave these figures on seed 1, the same in both directions.
      - all eight, PAM4, skews up to 48
      - 2 us, 717 cycles
      - 99.15%
+   * - top_range_worst_nrz6
+     - lanes 0, 2, 3, 5, 6 and 7, NRZ, skews up to 48
+     - shortest, 244 cycles
+     - 99.37% (A to B), 99.17% (B to A)
 
 The rows were picked before the grid had run, as the points with the least
 room: one NRZ lane has the largest STATUS share at the reset STATUS_PERIOD
 (one flit in 1,024 cycles against 0.068 flits per cycle, 1.4% of C), and
-eight PAM4 lanes at 2 us carry the most flits in flight. Each took 82 to 96 s
-of CPU time.
+eight PAM4 lanes at 2 us carry the most flits in flight. top_range_worst_nrz6
+was added after the grid for its lowest in-target point. Each took 58 to 96 s
+of CPU time. The same configuration and loop gave 98.53% and 98.45% in the
+grid's 6,000-cycle window and 99.37% and 99.17% in the named test's
+5,000-cycle window, which starts earlier in the run, so figures within about
+1% of the 98% line are not settled by one window.
 
 make range has not yet been run over the whole table. On seed 1, 8 of the 24
 rows ran to the end (n2_mix_35, n4_pam4_0123, n5_mix_02346, n6_nrz_023567,

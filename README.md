@@ -281,7 +281,7 @@ checked which delays those arcs get at BC.
 
 - CNT_NAK_DROP is checked against a bound, not an exact count, because the specification drops a NAK at a full record queue without bounding how often that happens. Under the error rates of top_random_errors and top_reinit_errors the bound allows 25 to 75 drops where the design makes a few, so there the counter gets little more than a range check (Test plan, Reference model).
 - The RX lane queues are two flits deep because the sprayer never sends two flits of one kind (DATA of one bank or NAK) in consecutive slots of a lane, and the RX merge pairs INIT flits (doc/architecture.rst, Slot alternation). That depth comes from a cycle model with random lane skews and kinds and a local search, not from a proof. top_one_bank_7lanes and top_one_bank_8lanes put replays of one bank on seven and eight lanes at 48 beats of skew and check at the ports that nothing but the spoiled flits is NAKed, replayed or lost. On seed 1, 568 (seven lanes) and 540 (eight lanes) of 768 chosen flits failed their CRC, each was replayed exactly twice, no other number was NAKed or replayed and every counter matched the model, but the ports cannot show the queue depth itself.
-- The reference lane decoder (dv/tb/ref) still expects a STATUS flit to leave its payload clear, while the RTL now numbers STATUS flits, so it reports a format error for every STATUS on every lane ("type 3 sets payload bits it does not own"). top_range_worst_nrz1, top_range_worst_nrz257, top_range_worst_pam4x8, top_one_bank_7lanes and top_one_bank_8lanes fail on those errors alone and are listed in dv/known_failures.txt until the decoder follows the STATUS format. In their runs the goodput checks passed and every counter matched the model.
+- The reference lane decoder (dv/tb/ref) still expects a STATUS flit to leave its payload clear, while the RTL now numbers STATUS flits, so it reports a format error for every STATUS on every lane ("type 3 sets payload bits it does not own"). top_range_worst_nrz1, top_range_worst_nrz257, top_range_worst_nrz6, top_range_worst_pam4x8, top_one_bank_7lanes and top_one_bank_8lanes fail on those errors alone and are listed in dv/known_failures.txt until the decoder follows the STATUS format. In their runs the goodput checks passed and every counter matched the model.
 - The range grid (make range) was run on 8 of its 24 configurations only (doc/test_plan.rst, Goodput over the range). Six of their 24 points missed their loop, not their goodput: the lane delay search stopped 6 to 23 cycles from the 1 us or 2 us loop, because the loop probe's samples spread over about 100 cycles under 48 beats of skew and the search never lowers the delay. All-NRZ configurations sit at 98.2% to 98.7% of the summed lane capacity, close to the 98% line, mainly because STATUS at the reset STATUS_PERIOD takes 1.4% of an NRZ lane.
 - STATUS flits carry no order, so a STATUS overtaken by an older copy on a slower lane can leave FAR_LANES stale until the next STATUS (Design review row 30, no test). This belongs with lane health in the third release.
 - The five counterexamples of the replay pipeline model (Design review rows 31 to 35) are fixed by design and checked by the model and the bound checkers. Rows 31 to 34 each have a directed test (top_timeout_first_flit, top_recheck_waiting, top_ready_sees_beat, top_clear_delayed), but the ports cannot show that a waiting read was rechecked (row 32), which only the replay checker asserts.
