@@ -75,6 +75,7 @@ make lint elab mutants test formal coverage
 | formal | SymbiYosys proofs of the resequencer, link control, lane queue, new-flit buffer, replay buffer, NAK record queue and scan, and decoder control on small harnesses (formal/) |
 | coverage | merged line, branch and cover-point coverage of the test runs, against the targets and dv/coverage/exclusions.txt |
 | model | rumur on `model/*.m` (outside CI) |
+| range | the range grid of dv/tb/range_points.txt on one top-level build, JOBS runs at a time, one line per configuration and loop (outside CI) |
 | synth | Yosys and OpenSTA on ASAP7 at 360 MHz, unit by unit (outside CI) |
 | synth-full | gfl_top at eight lanes linked from its unit netlists and timed as one design (outside CI) |
 | pnr | the OpenROAD flow to detailed routing for the units in PNR_UNITS (outside CI) |
@@ -102,6 +103,10 @@ test, Verilator 5.052), except where the row says otherwise.
 | the same at 2 us of lane round trip (loop of 984 cycles) | reported only | 62.8% (A to B), 61.9% (B to A) | make test (top_goodput_rt2) |
 | error-free goodput against summed lane capacity at the shortest, 1 us and 2 us loops | within 2% | 99.2% to 99.3% | make test (top_goodput) |
 | goodput against summed lane capacity, 1, 2, 4 and 8 lanes, PAM4, NRZ and mixed | within 2% | 98.99% to 100.5% | make test (top_goodput_mix) |
+| error-free goodput against summed lane capacity, one NRZ lane (lane 5), shortest loop (193 cycles), the lowest of the range points measured | within 2% | 98.54% (A to B and B to A) | make test (top_range_worst_nrz1) |
+| the same, lanes 2, 5 and 7 at NRZ, 48 beats of skew, 1 us loop (364 cycles) | within 2% | 98.60% (A to B and B to A) | make test (top_range_worst_nrz257) |
+| the same, eight PAM4 lanes, 48 beats of skew, 2 us loop (717 cycles) | within 2% | 99.15% (A to B and B to A) | make test (top_range_worst_pam4x8) |
+| the range grid, 8 of its 24 configurations (2, 4, 5, 6, 7 and 8 lanes) at three loops each, worst point: six NRZ lanes (0, 2, 3, 5, 6, 7), 48 beats of skew, shortest loop (244 cycles), B to A | within 2% | 98.45%, every point 98.20% to 99.52%, 6 of 24 points off their loop by 6 to 23 cycles (a listed miss) | make range (RANGE_SELECT, seed 1) |
 | goodput after a lane is added under traffic, against the new capacity | reported only | 99.7% before and after | make test (top_lane_add) |
 | decoder, last beat in to first beat out, clean codeword | none | 3 cycles | make test (rs_dec_order) |
 | decoder, the same for a codeword that needs correction | none | 74 cycles | make test (rs_dec_order) |
@@ -289,7 +294,8 @@ checked which delays those arcs get at BC.
 
 - top_rogue_window_error fails (seed 1, cycle 2144). The far RX moves the lane mark to the number of a window-error DATA flit that it drops, and gfl_rx_extract_checker stops the run when the next first transmission moves the mark back. The Interface specification says a dropped flit has no effect on the marks, so a rogue peer can make the loss rule pass numbers still in flight on that lane. The test is in dv/known_failures.txt, and the window error bin of rx_drop_kind, which only this test reaches, is in dv/coverage/known_misses.txt.
 - CNT_NAK_DROP is checked against a bound, not an exact count, because the specification drops a NAK at a full record queue without bounding how often that happens. Under the error rates of top_random_errors and top_reinit_errors the bound allows 25 to 75 drops where the design makes a few, so there the counter gets little more than a range check (Test plan, Reference model).
-- The RX lane queues are two flits deep because the sprayer never sends two flits of one kind (DATA of one bank or NAK) in consecutive slots of a lane, and the RX merge pairs INIT flits (doc/architecture.rst, Slot alternation). That depth comes from a cycle model with random lane skews and kinds and a local search, not from a proof, and DATA of one bank on seven or eight lanes has no directed top-level test.
+- The RX lane queues are two flits deep because the sprayer never sends two flits of one kind (DATA of one bank or NAK) in consecutive slots of a lane, and the RX merge pairs INIT flits (doc/architecture.rst, Slot alternation). That depth comes from a cycle model with random lane skews and kinds and a local search, not from a proof. top_one_bank_7lanes and top_one_bank_8lanes put replays of one bank on seven and eight lanes at 48 beats of skew and check at the ports that nothing but the spoiled flits is NAKed, replayed or lost. On seed 1, 568 (seven lanes) and 540 (eight lanes) of 768 chosen flits failed their CRC, each was replayed exactly twice, no other number was NAKed or replayed and every counter matched the model, but the ports cannot show the queue depth itself.
+- The range grid (make range) was run on 8 of its 24 configurations only (doc/test_plan.rst, Goodput over the range). Six of their 24 points missed their loop, not their goodput: the lane delay search stopped 6 to 23 cycles from the 1 us or 2 us loop, because the loop probe's samples spread over about 100 cycles under 48 beats of skew and the search never lowers the delay. All-NRZ configurations sit at 98.2% to 98.7% of the summed lane capacity, close to the 98% line, mainly because STATUS at the reset STATUS_PERIOD takes 1.4% of an NRZ lane.
 - The five counterexamples of the replay pipeline model (Design review rows 31 to 35) are fixed by design and checked by the model and the bound checkers. Rows 31 to 34 each have a directed test (top_timeout_first_flit, top_recheck_waiting, top_ready_sees_beat, top_clear_delayed), but the ports cannot show that a waiting read was rechecked (row 32), which only the replay checker asserts.
 - The link model is searched to a depth of 20 rules, not exhaustively, and checks no liveness. The replay pipeline model leaves out the output queue, stale acks and the ack timer's count (doc/protocol_model.rst).
 - Mutants M13 (aligner), M32 (sprayer) and M26 (registers) survive their tests and are waived. M26 and M32 are proved equivalent by eqy on the present RTL (make mutants-eqy, not in CI). The last run, with JOBS=2 on a machine loaded by other builds, took 80 s for M26 and 4,667 s for M32, whose gfl_spray_ctrl now splits into 12,248 partitions after the INIT fill of empty slots. M13 is waived as equivalent by reasoning only.
