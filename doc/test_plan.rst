@@ -1408,10 +1408,8 @@ gives the reason in full. A window error (rx_drop_kind) and an ack past N-1
 still on its lane by adding the encoding of the message difference, which
 the C encoder computes, so the far decoder sees a clean codeword, and the
 new flit carries a zlib CRC. top_rogue_ack_error reaches the ack error bin
-and the replay checker's ack error cover property. top_rogue_window_error
-makes window errors, but it stops on a checker assertion before it writes its
-coverage, so the window error bin is listed in dv/coverage/known_misses.txt
-(README, Known issues).
+and the replay checker's ack error cover property, and
+top_rogue_window_error reaches the window error bin.
 
 These cover points are formed from unit ports, where the internal event is
 not visible:

@@ -292,7 +292,6 @@ checked which delays those arcs get at BC.
 
 ## Known issues
 
-- top_rogue_window_error fails (seed 1, cycle 2144). The far RX moves the lane mark to the number of a window-error DATA flit that it drops, and gfl_rx_extract_checker stops the run when the next first transmission moves the mark back. The Interface specification says a dropped flit has no effect on the marks, so a rogue peer can make the loss rule pass numbers still in flight on that lane. The test is in dv/known_failures.txt, and the window error bin of rx_drop_kind, which only this test reaches, is in dv/coverage/known_misses.txt.
 - CNT_NAK_DROP is checked against a bound, not an exact count, because the specification drops a NAK at a full record queue without bounding how often that happens. Under the error rates of top_random_errors and top_reinit_errors the bound allows 25 to 75 drops where the design makes a few, so there the counter gets little more than a range check (Test plan, Reference model).
 - The RX lane queues are two flits deep because the sprayer never sends two flits of one kind (DATA of one bank or NAK) in consecutive slots of a lane, and the RX merge pairs INIT flits (doc/architecture.rst, Slot alternation). That depth comes from a cycle model with random lane skews and kinds and a local search, not from a proof. top_one_bank_7lanes and top_one_bank_8lanes put replays of one bank on seven and eight lanes at 48 beats of skew and check at the ports that nothing but the spoiled flits is NAKed, replayed or lost. On seed 1, 568 (seven lanes) and 540 (eight lanes) of 768 chosen flits failed their CRC, each was replayed exactly twice, no other number was NAKed or replayed and every counter matched the model, but the ports cannot show the queue depth itself.
 - The range grid (make range) was run on 8 of its 24 configurations only (doc/test_plan.rst, Goodput over the range). Six of their 24 points missed their loop, not their goodput: the lane delay search stopped 6 to 23 cycles from the 1 us or 2 us loop, because the loop probe's samples spread over about 100 cycles under 48 beats of skew and the search never lowers the delay. All-NRZ configurations sit at 98.2% to 98.7% of the summed lane capacity, close to the 98% line, mainly because STATUS at the reset STATUS_PERIOD takes 1.4% of an NRZ lane.
