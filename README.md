@@ -104,6 +104,8 @@ test, Verilator 5.052), except where the row says otherwise.
 | CPU time of top_traffic_pam4x8 (10,507 cycles), coverage build | reported only | 15.0 s, against 26.4 s before the simulation changes | make test (top_traffic_pam4x8) |
 | CPU time of top_goodput (about 221,000 cycles), coverage build | reported only | 367 s, against 1,686 s of wall time in the CI run before the simulation changes, with the same goodput figures | make test (top_goodput) |
 | CPU time of top_goodput_rt1 and top_latency, coverage build | reported only | 239 s and 135 s | make test (top_goodput_rt1, top_latency) |
+| the 69 top-level tests, JOBS=2, machine load 13 to 29 | reported only | 39.8 CPU-minutes, 50 minutes wall, 67 recorded as passed and 2 (top_goodput, top_goodput_rt1) whose logs end in TEST PASSED but whose results were not recorded in that run | make test-top |
+| make mutants, JOBS=2, one compiler job, machine load 13 to 29 | reported only | 22.9 CPU-minutes, 44 minutes wall (42 of them the schema build), the 21 schema rows, the added test and the check in 135 s | make mutants |
 | top-level testbench build with coverage, one compiler job | reported only | 14 min 53 s wall and 13.2 CPU-minutes, two of the eight -O0 groups compiled beside it and not counted, on a machine with a load of about 15 | make build/tb/Vtb_top TOP_BUILD_JOBS=1 |
 | line and branch coverage of the RTL, block | 90% | lines 1084 of 1084 (100%), branches 554 of 560 (98.9%) | make coverage |
 | cover points and bins of the test plan | all hit | 290 of 290 | make coverage |
@@ -288,7 +290,7 @@ checked which delays those arcs get at BC.
 - The link model is searched to a depth of 20 rules, not exhaustively, and checks no liveness. The replay pipeline model leaves out the output queue, stale acks and the ack timer's count (doc/protocol_model.rst).
 - Mutants M13 (aligner), M32 (sprayer) and M26 (registers) survive their tests and are waived. M26 and M32 are proved equivalent by eqy (make mutants-eqy, about 11 minutes for both, run once and not in CI), and the M32 proof was run on gfl_spray_ctrl before the INIT fill of empty slots changed that file. M13 is waived as equivalent by reasoning only.
 - M21 survives its test and is a known survivor, not known to be equivalent: a flush leaves the NAK period timer at full scale, so the first period after a re-initialization is one cycle longer, and the specification fixes no cycle of the NAK period that the ports show. It is listed in dv/mutants/known_survivors.tsv, which make mutants reports apart from kills and waivers so that CI passes. The other rows that survived their table tests are killed by tests added for them (dv/mutants/added_tests.tsv: M04, M24, M27, M31, M34) or by bound checker rules in their table tests (M29, M31), as doc/test_plan.rst (Mutants) lists. Mutants M06, M07, M20, M23 and M28 left the table because their lines were rewritten.
-- The mutant rows other than M04, M24, M27 and M34 keep the test of their unit. Each schema run now ends at its first error, but the shortest test that kills each row has not been measured, so a row may still run a longer test than it needs.
+- The mutant rows other than M04, M24, M27 and M34 keep the test of their unit. Each schema run now ends at its first error, and every killed row ended within 71 s (M25, top_apb_regs), but the shortest test that kills each row has not been measured.
 - make lint elab mutants test formal coverage has not been timed as one command since the simulation and build changes, on eight cores or on two, so the CI targets of 30 minutes, 150 CPU-minutes and well under 120 minutes on two cores are not shown to be met.
 - The decoder's formal proof is bounded (depth 28 at 5-beat codewords).
 - The replay buffer's proof leaves the NAK record scan open, so it covers no holdoff, ack timeout or record rule, and it checks a replay's data against the flit written for its number only while that number has been written once since the flush (Test plan, Formal proofs).
