@@ -117,6 +117,8 @@ test, Verilator 5.052), except where the row says otherwise.
 | CPU time of top_traffic_pam4x8 (10,507 cycles), coverage build | reported only | 15.0 s, against 26.4 s before the simulation changes | make test (top_traffic_pam4x8) |
 | CPU time of top_goodput (about 221,000 cycles), coverage build | reported only | 367 s, against 1,686 s of wall time in the CI run before the simulation changes, with the same goodput figures | make test (top_goodput) |
 | CPU time of top_goodput_rt1 and top_latency, coverage build | reported only | 239 s and 135 s | make test (top_goodput_rt1, top_latency) |
+| the 69 top-level tests, JOBS=2, machine load 13 to 29 | reported only | 39.8 CPU-minutes, 50 minutes wall, 67 recorded as passed and 2 (top_goodput, top_goodput_rt1) whose logs end in TEST PASSED but whose results were not recorded in that run | make test-top |
+| make mutants, JOBS=2, one compiler job, machine load 13 to 29 | reported only | 22.9 CPU-minutes, 44 minutes wall (42 of them the schema build), the 21 schema rows, the added test and the check in 135 s | make mutants |
 | top-level testbench build with coverage, one compiler job | reported only | 14 min 53 s wall and 13.2 CPU-minutes, two of the eight -O0 groups compiled beside it and not counted, on a machine with a load of about 15 | make build/tb/Vtb_top TOP_BUILD_JOBS=1 |
 | line and branch coverage of the RTL, block | 90% | lines 1084 of 1084 (100%), branches 554 of 560 (98.9%) | make coverage |
 | cover points and bins of the test plan | all hit | 290 of 290 | make coverage |
@@ -302,7 +304,7 @@ checked which delays those arcs get at BC.
 - The decoder's formal proof is bounded at depth 28 at 5-beat codewords, which spans the first codeword's passage at the latency bound with four more queued behind it, but not the second codeword's latency bound or a correcting codeword that follows a correcting one.
 - make formal took 971 s on a loaded machine, and link_ctrl alone 461 s of its 600 s limit, so a proof can time out and fail the target when the machine is busy.
 - The replay buffer's proof leaves the NAK record scan open and proves the candidate check before a read against the holdoff bits as the unit holds them, but not how those bits are set, cleared and rotated, nor any ack timeout rule. The record queue and scan are proven apart (replay_nak) with free O, N and holdoff bits. The replay proof checks a replay's data against the flit written for its number only while that number has been written once since the flush (Test plan, Formal proofs).
-- The mutant rows other than M04, M24, M27 and M34 keep the test of their unit. Each schema run now ends at its first error, but the shortest test that kills each row has not been measured, so a row may still run a longer test than it needs.
+- The mutant rows other than M04, M24, M27 and M34 keep the test of their unit. Each schema run now ends at its first error, and every killed row ended within 71 s (M25, top_apb_regs), but the shortest test that kills each row has not been measured.
 - make lint elab mutants test formal coverage has not been timed as one command since the simulation and build changes, on eight cores or on two, so the CI targets of 30 minutes, 150 CPU-minutes and well under 120 minutes on two cores are not shown to be met.
 - gfl_top at eight lanes is synthesized from unit netlists (`make synth-full`), so nothing is optimized across unit boundaries, and it is timed before placement only.
 - Layout: gfl_link_ctrl, gfl_rs_roots, gfl_rs_syndrome and gfl_rs_ribm are routed and pass. gfl_align (three attempts, best 282 router violations), gfl_regs (two, best 1,277) and gfl_fec_enc (two, best 9,933 after one detailed routing pass) are listed misses. gfl_rs_forney and the units above 40,000 cells are not laid out here (see Layout). The first three routed units were laid out under the SDC's earlier 50 ps minimum input delay from the clock port and timed again under the present SDC, so their hold buffers were placed for the earlier constraint.
