@@ -125,6 +125,7 @@ module gfl_rx_extract_checker #(
     input logic lc_link_up,
     input logic [1:0] lc_peer_epoch,
     input logic lc_peer_epoch_valid,
+    input logic [11:0] rs_expected,
     input logic [NUM_LANES-1:0] al_locked,
     input logic [1:0] s1_valid,
     input logic [2047:0] s1_flit,
@@ -218,16 +219,22 @@ module gfl_rx_extract_checker #(
       logic good;
       logic current;
       logic [2:0] kind;
+      logic [11:0] ahead;
+      logic window_error;
       flit = s1_flit[p*FLIT_W+:FLIT_W];
       good = s1_valid[p] && crc_good(flit);
       crc_err[p] = s1_valid[p] && !good && flit != '0;
       current = good && lc_link_up && lc_peer_epoch_valid && !lc_flush &&
           flit[29:28] == lc_peer_epoch;
       kind = flit[26:24];
-      allow_mark[p] = current && (kind == 3'd0 || (kind == 3'd1 && !flit[27]) || kind == 3'd2 ||
-                                  kind == 3'd3);
+      // A DATA flit 1024 to 2047 ahead of E is a window error and moves
+      // neither the mark nor the ack
+      ahead = flit[11:0] - rs_expected;
+      window_error = kind == 3'd1 && ahead >= 12'd1024 && ahead < 12'd2048;
+      allow_mark[p] = current && !window_error &&
+          (kind == 3'd0 || (kind == 3'd1 && !flit[27]) || kind == 3'd2 || kind == 3'd3);
       allow_data[p] = current && kind == 3'd1;
-      allow_ack[p] = current && kind <= 3'd3;
+      allow_ack[p] = current && !window_error && kind <= 3'd3;
       allow_nak[p] = current && kind == 3'd2;
       allow_init[p] = good && !lc_flush && kind == 3'd4;
     end
