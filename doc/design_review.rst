@@ -423,7 +423,7 @@ models outside CI.
      - Fixed by design. A DOWN side fills every empty slot with INIT (new
        epoch, no valid echo), which never moves a mark or carries an ack.
      - top_quick_link_resets, gfl_spray_checker
-     - planned
+     - in the suite
    * - 38
      - A side in INIT keeps the last STATUS number of its peer's session. The
        peer re-initializes after a lane outage and numbers its new session's
@@ -433,16 +433,18 @@ models outside CI.
      - Fixed. The kept number is forgotten when the stored peer epoch
        changes, at a flush, and once no RX lane has been locked for
        INIT_GUARD + 1 cycles.
-     - top_status_order (numbers after a re-initialization),
-       gfl_rx_extract_checker
-     - planned
+     - gfl_link_ctrl_checker (STATUS numbers restart at every session, the
+       idle-lanes flag after INIT_GUARD + 1 cycles), top_status_order,
+       top_cover_linkdown. No test forgets a kept number at the far RX and
+       shows the effect at the ports.
+     - in the suite
    * - 39
      - The Resets table and the flush description still said a DOWN side
        sends NULL, against the new rule.
      - serious
      - Fixed in the documents.
      - top_quick_link_resets
-     - planned
+     - in the suite
    * - 40
      - A STATUS that replaced a copy already in a lane queue would take the
        newer G and cover DATA queued behind it, which the far RX would count
@@ -452,14 +454,15 @@ models outside CI.
        replaced, and a queued copy keeps the mark it took when written, as
        built.
      - top_ctrl_ahead_of_data, top_status_order
-     - planned
+     - in the suite
    * - 41
      - The health-changed cause was defined both by the health bit and by
        LOCAL_LANES, which differ at a lane soft reset and at relock.
      - serious
      - Fixed. The cause follows LOCAL_LANES.
-     - top_health_corrected, the interrupt tests
-     - planned
+     - top_health_corrected, top_irq_link_lane (a known failure), the
+       gfl_regs_checker rules
+     - in the suite
    * - 42
      - A lane soft reset set the health bit, so an unhealthy lane became
        healthy at its next lock without a clean window.
@@ -467,7 +470,7 @@ models outside CI.
      - Fixed. A lane soft reset clears the bit and restarts the run like a
        loss of lock. Only rst_n sets it.
      - gfl_rx_health checker, top_health_corrected
-     - planned
+     - in the suite
    * - 43
      - A re-added lane relocks unhealthy for HEALTH_CLEAN windows, so replays
        and NAKs do not follow DATA onto it at once as the lane add steps
@@ -475,7 +478,7 @@ models outside CI.
      - minor
      - Fixed in the lane add steps.
      - top_lane_add
-     - planned
+     - in the suite
    * - 44
      - After a long loss of every lane with a short STATUS_PERIOD, the peer's
        numbers run more than 32767 ahead and FAR_LANES stops following
@@ -491,14 +494,14 @@ models outside CI.
      - Fixed. It moves the mark and carries the ack, and only FAR_LANES
        ignores it.
      - gfl_rx_extract_checker
-     - planned
+     - in the suite
    * - 46
      - A row of the requests that meet said IRQ_STATUS bit 2 stays 1 when a
        disabled lane cause is set.
      - minor
      - Row removed, bit 2 is defined by the enabled bits.
      - the interrupt tests
-     - planned
+     - in the suite
    * - 47
      - Counter wrap was said to raise no interrupt, against the causes
        defined by counter increments.
@@ -506,28 +509,28 @@ models outside CI.
      - Fixed. The wrap raises nothing of its own, and an increment that wraps
        raises its cause.
      - gfl_regs_checker
-     - planned
+     - in the suite
    * - 48
      - The architecture gave the STATUS number window as up to 32768 ahead,
        the specification as up to 32767.
      - minor
      - Fixed in the architecture, 0 to 32767.
      - gfl_rx_extract_checker
-     - planned
+     - in the suite
    * - 49
      - Health register writes during a window had no defined effect.
      - minor
      - Fixed. The registers are read at every codeword, with the rules given
        under Lane ID and health.
      - gfl_rx_health checker
-     - planned
+     - in the suite
    * - 50
      - The cycle in which LOCAL_LANES and LANE_IRQ_STATUS change was not
        given.
      - minor
      - Fixed. Both are given relative to the lane counters and LANE_LOCK.
      - gfl_regs_checker, gfl_rx_health checker
-     - planned
+     - in the suite
    * - 51
      - FAR_LANES was described as set by INIT and STATUS flits.
      - minor

@@ -1769,6 +1769,17 @@ its first error, and a surviving row runs its test to the end. The check run
 with +mutant=0 has no such switch. A test in dv/mutants/added_tests.tsv that
 is already the row's own test is not run twice.
 
+Rows M37 to M43 were drawn for the third release's new lines with
+scripts/draw_mutants.py --since 02328b7 (the second release), which draws only
+from lines added or changed since that revision, seven rows over the sprayer,
+extractor, register file and link control. They run with the other schema
+rows. M42 and M43 change the idle-lanes flag of link control, which no port
+shows within a test, and are killed by the link control checker's rule that
+the flag rises exactly INIT_GUARD + 1 cycles after the last lane unlocks. M42
+needs a test in which every lane stays down that long (top_cover_linkdown).
+When this release moved lines, the table's line numbers were updated, and
+M27's text was given the new alignment spaces of its line.
+
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
 
