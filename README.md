@@ -184,30 +184,36 @@ still in technology mapping.
 detailed routing, from the same config and SDC as synthesis, and times the
 routed design with extracted parasitics at the slow (WC) and fast (BC)
 corners. Slacks are in ps against the 2778 ps clock, and cells exclude fill
-and tap cells. syn/README.rst describes the flow, its reports and every run.
+and tap cells. A unit passes when every net is routed, the router leaves no
+DRC violation and no setup, hold, recovery or removal slack is negative at
+either corner. syn/README.rst describes the flow, its reports and every run.
 
-| unit | cells | area um2 | unrouted nets | DRC | WC setup | WC hold | BC setup | BC hold | target |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| gfl_link_ctrl | 1,145 | 149.5 | 0 | 0 | 1642.3 | 85.7 | 1959.2 | 38.2 | `make pnr-gfl_link_ctrl` |
-| gfl_rs_roots | 8,077 | 1,176.6 | 0 | 0 | 1502.5 | 100.7 | 1862.1 | 45.8 | `make pnr-gfl_rs_roots` |
-| gfl_rs_syndrome | 11,715 | 1,762.8 | 0 | 0 | 1210.6 | 105.0 | 1733.0 | 47.5 | `make pnr-gfl_rs_syndrome` |
-| gfl_rs_ribm | 24,937 | 3,188.0 | 0 | 0 | 1476.9 | 43.6 | 1860.9 | 28.8 | `make pnr-gfl_rs_ribm` |
+A unit's rst_n is timed like its other inputs, with a minimum and a maximum
+input delay, because inside gfl_top it is the flop output of gfl_reset_sync.
+Recovery and removal are therefore checked on every reset pin. Only the
+asynchronous rst_n of gfl_top keeps a false path.
 
-The four units pass: every net routed, no DRC violation and no negative
-slack at either corner. The SDC counts each input delay from the clock pin of
-a flop that the input reaches (set_input_delay -reference_pin), with a 20 ps
-minimum, because the driving flop in gfl_top hangs on the same balanced clock
-tree. Counted from the clock port, every input path has to make up the unit's
-whole insertion delay in hold buffers. With a minimum of 0 from the port,
-gfl_rs_roots stopped in clock tree synthesis at the resizer's buffer limit,
-and with 50 ps so did gfl_fec_enc, whose tree has 190 to 350 ps of insertion
-delay. The first three units were laid out while the SDC still had the 50 ps
-minimum from the port, and their routed databases were timed again with the
-present SDC for the table (`make pnr` runs both steps from a clean start).
-gfl_rs_ribm was laid out with the present SDC by the flow steps of its make
-target. Before clock tree synthesis a reference pin has no latency, so the
-synthesis figures above are the same under either form. gfl_rs_syndrome was
-laid out with the reset of its syndrome register (see Gate-level checks).
+| unit | cells | unrouted | DRC | WC setup | WC hold | WC recovery | WC removal | BC setup | BC hold | BC recovery | BC removal | peak memory | wall time | target |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| gfl_link_ctrl | 1,103 | 0 | 0 | 1704.9 | 41.8 | 2000.5 | 27.8 | 1985.6 | 28.1 | 2109.3 | 21.8 | 1.3 GB | 18 min | `make pnr-gfl_link_ctrl` |
+| gfl_rs_roots | 7,062 | 0 | 0 | 1574.8 | 40.3 | 2160.7 | 37.7 | 1888.1 | 26.4 | 2193.4 | 24.2 | 3.9 GB | 60 min | `make pnr-gfl_rs_roots` |
+
+Both rows come from complete `make pnr-<unit>` runs from a clean start with
+three threads (PNR_CORES=3), on a machine loaded well beyond its eight cores
+by testbench builds. gfl_link_ctrl was laid out on the RTL before the third
+release's changes to link control. gfl_rs_roots needed 1,015 fewer cells than
+its earlier layout, because counting input delays from a capturing flop's
+clock leaves almost no hold repair to do.
+
+gfl_rs_syndrome and gfl_rs_ribm passed under the earlier SDC, which cut rst_n
+and so checked no recovery or removal. Their earlier figures follow, and
+until they are laid out again under the present SDC they are not passes of
+the present target.
+
+| unit | cells | unrouted | DRC | WC setup | WC hold | BC setup | BC hold | target |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| gfl_rs_syndrome | 11,715 | 0 | 0 | 1210.6 | 105.0 | 1733.0 | 47.5 | `make pnr-gfl_rs_syndrome` |
+| gfl_rs_ribm | 24,937 | 0 | 0 | 1476.9 | 43.6 | 1860.9 | 28.8 | `make pnr-gfl_rs_ribm` |
 
 The decoder is laid out by its sub-blocks, because gfl_rs_dec whole has
 81,272 cells. `make synth-<unit>` gives them as follows.
