@@ -3,7 +3,7 @@
 # syn/pnr_sta.tcl extracts the routes and times both corners. Units run one
 # after another because a layout run holds several GB.
 PNR_BUILD = $(abspath $(BUILD))/pnr
-PNR_UNITS ?= gfl_link_ctrl gfl_rs_roots gfl_rs_syndrome gfl_rs_ribm  # units with a completed layout run
+PNR_UNITS ?= gfl_link_ctrl gfl_align gfl_rs_roots gfl_rs_syndrome gfl_rs_ribm  # units with a completed layout run
 PNR_CORES ?= 2
 
 PNR_ORFS = env TMPDIR=/tmp TERM=xterm $(MAKE) -j1 --no-print-directory -C $(FLOW_HOME) \
@@ -41,9 +41,9 @@ $(addprefix pnr-,$(filter-out gfl_top,$(SYN_ALL_UNITS))): pnr-%: synth-check
 # Each unit runs its reset testbench in Icarus from unknown values, first on
 # the RTL to check the testbench. A unit in PNR_UNITS is checked on its routed
 # netlist, and a missing one fails the check rather than starting a layout run.
-# gfl_align and gfl_regs have no routed layout, so they are checked on the
-# netlists of their own synthesis runs, which come first.
-GLS_SYNTH_UNITS := gfl_align gfl_regs
+# gfl_regs has no routed layout, so it is checked on the netlist of its own
+# synthesis run, which comes first.
+GLS_SYNTH_UNITS := gfl_regs
 GLS_UNITS := $(filter-out $(GLS_SYNTH_UNITS),$(PNR_UNITS)) $(GLS_SYNTH_UNITS)
 GLS_NAMES := $(foreach unit,$(GLS_UNITS),gls_$(unit:gfl_%=%)_rtl gls_$(unit:gfl_%=%)_netlist)
 GLS_TB_UNITS := $(filter-out gfl_rams,$(patsubst syn/gls/tb_gls_%.v,gfl_%,$(wildcard syn/gls/tb_gls_*.v)))

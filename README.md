@@ -70,7 +70,7 @@ make lint elab mutants test formal coverage
 | synth | Yosys and OpenSTA on ASAP7 at 360 MHz, unit by unit (outside CI) |
 | synth-full | gfl_top at eight lanes linked from its unit netlists and timed as one design (outside CI) |
 | pnr | the OpenROAD flow to detailed routing for the units in PNR_UNITS (outside CI) |
-| gls | gate-level reset checks of the routed units and of the synthesized gfl_align and gfl_regs in Icarus (outside CI) |
+| gls | gate-level reset checks of the routed units and of the synthesized gfl_regs in Icarus (outside CI) |
 | gls-top | top_traffic_pam4x8 with gfl_link_ctrl, gfl_regs and gfl_align as synthesized netlists, in Verilator (outside CI) |
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with yices,
@@ -197,10 +197,15 @@ asynchronous rst_n of gfl_top keeps a false path.
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | gfl_link_ctrl | 1,103 | 0 | 0 | 1704.9 | 41.8 | 2000.5 | 27.8 | 1985.6 | 28.1 | 2109.3 | 21.8 | 1.3 GB | 18 min | `make pnr-gfl_link_ctrl` |
 | gfl_rs_roots | 7,062 | 0 | 0 | 1574.8 | 40.3 | 2160.7 | 37.7 | 1888.1 | 26.4 | 2193.4 | 24.2 | 3.9 GB | 60 min | `make pnr-gfl_rs_roots` |
+| gfl_align | 9,790 | 0 | 0 | 906.0 | 43.5 | 1962.4 | 55.9 | 1683.5 | 26.2 | 2103.0 | 29.5 | 4.7 GB | 64 min | `make pnr-gfl_align`, detailed routing restarted |
 
-Both rows come from complete `make pnr-<unit>` runs from a clean start with
-three threads (PNR_CORES=3), on a machine loaded well beyond its eight cores
-by testbench builds. gfl_link_ctrl was laid out on the RTL before the third
+The rows of gfl_link_ctrl and gfl_rs_roots come from complete
+`make pnr-<unit>` runs from a clean start with three threads (PNR_CORES=3), on
+a machine loaded well beyond its eight cores by testbench builds. gfl_align
+went through the flow of its make target from a clean start, but the kernel
+ended its router for lack of memory 90% into the first pass, and detailed
+routing and timing were run again on the same global routing. Its routed
+figures are not yet those of one complete make target. gfl_link_ctrl was laid out on the RTL before the third
 release's changes to link control. gfl_rs_roots needed 1,015 fewer cells than
 its earlier layout, because counting input delays from a capturing flop's
 clock leaves almost no hold repair to do.
@@ -225,25 +230,32 @@ The decoder is laid out by its sub-blocks, because gfl_rs_dec whole has
 | gfl_rs_roots | 6,537 | 361 | 1,035 | 1850.8 |
 | gfl_rs_forney | 37,935 | 2,152 | 5,116 | 1999.8 |
 
+gfl_align routes on the settings of syn/config.mk (30% utilization, cells
+padded by two sites in global placement and one in detailed placement), which
+the earlier attempts had brought in. Its global routing had no overflow but
+left M4 to M7 nearly empty (M2 at 41% and M3 at 34% of their resources, M4 at
+13%). The first detailed routing pass left 3,647 violations, 2,288 of them M2
+end-of-line and end-of-line keep-out, and the following passes left 612, 414,
+14 and none. The earlier attempts were ended before their router finished,
+not by a failure to converge.
+
 These units have no routed layout, and each is a listed miss:
 
-- gfl_align, after three attempts. The best run reached 282 router
-  violations in its fourth detailed routing pass. Its DRC came from M2 pin
-  access in a mux-dense unit, which 30% utilization and cell padding
-  (syn/config.mk) cured enough for the router to converge, but no run
-  finished in the time it had.
 - gfl_regs, after two attempts, with 1,277 violations left in the second
-  detailed routing pass of the better one.
+  detailed routing pass of the better one. It was not run again here,
+  because its RTL changes in the third release.
 - gfl_fec_enc (31,130 cells), after two attempts. The first stopped in clock
-  tree synthesis at the buffer limit after 6,768 hold buffers. The second, on
-  the present SDC, needed no hold buffers and had no global routing overflow,
-  with 1183.9 ps of setup and 27.9 ps of hold slack on estimated parasitics.
-  Its first detailed routing pass left 9,933 violations, 4,185 of them M2
-  end-of-line keep-out, and we stopped it 20% into the second pass, with the
-  router at 13.1 GB, to free the machine for the CI run.
+  tree synthesis at the buffer limit after 6,768 hold buffers. The second
+  needed no hold buffers and had no global routing overflow, with 1183.9 ps
+  of setup and 27.9 ps of hold slack on estimated parasitics. Its first
+  detailed routing pass left 9,933 violations, 4,185 of them M2 end-of-line
+  keep-out, and we stopped it 20% into the second pass, with the router at
+  13.1 GB, to free the machine for the CI run. No third attempt was made,
+  because the machine never had 13 GB free while a small layout ran.
 
 gfl_rs_forney (37,935 cells), gfl_spray, gfl_rx_extract, gfl_replay,
-gfl_reseq and gfl_rs_dec whole are not laid out on this machine. The detailed
+gfl_reseq and gfl_rs_dec whole are not laid out on this machine, and neither
+are the sub-blocks of the sprayer, the extractor and the replay buffer. The detailed
 router held 5.5 GB for the 11,715 cells of gfl_rs_syndrome, 9.4 GB for
 gfl_rs_ribm and 13.1 GB for gfl_fec_enc, so units of 77,000 to 248,000 cells need more memory than the 23
 GB shared by every build here.
@@ -252,10 +264,13 @@ GB shared by every build here.
 
 `make gls` runs in Icarus from unknown flop values, with the ASAP7 cell
 models: the reset testbench of the routed netlist of every unit in PNR_UNITS,
-the same testbenches on the synthesized netlists of gfl_align and gfl_regs
-(which have no routed layout), and the RAM wrapper check on both wrapper
-views. Each testbench runs on the RTL first. The last run (seed 1) passed all
-14 checks. The synthesized gfl_rs_syndrome netlist used to leave one syndrome
+the same testbench on the synthesized netlist of gfl_regs (which has no
+routed layout), and the RAM wrapper check on both wrapper views. Each
+testbench runs on the RTL first. The last complete run (seed 1) passed all 14
+checks, with gfl_align still on its synthesized netlist. Under the present
+SDC, `make gls-gfl_link_ctrl`, `make gls-gfl_rs_roots` and
+`make gls-gfl_align` passed on the new routed netlists, on the RTL and the
+netlist each. The synthesized gfl_rs_syndrome netlist used to leave one syndrome
 bit unknown for the whole first codeword, where the RTL gave known values.
 The cause was X pessimism of the cell models (synthesis had built that bit's
 next value from the flop output twice, in two terms that cancel in logic), so
@@ -290,6 +305,6 @@ checked which delays those arcs get at BC.
 - The decoder's formal proof is bounded (depth 28 at 5-beat codewords).
 - The replay buffer's proof leaves the NAK record scan open, so it covers no holdoff, ack timeout or record rule, and it checks a replay's data against the flit written for its number only while that number has been written once since the flush (Test plan, Formal proofs).
 - gfl_top at eight lanes is synthesized from unit netlists (`make synth-full`), so nothing is optimized across unit boundaries, and it is timed before placement only.
-- Layout: gfl_link_ctrl, gfl_rs_roots, gfl_rs_syndrome and gfl_rs_ribm are routed and pass. gfl_align (three attempts, best 282 router violations), gfl_regs (two, best 1,277) and gfl_fec_enc (two, best 9,933 after one detailed routing pass) are listed misses. gfl_rs_forney and the units above 40,000 cells are not laid out here (see Layout). The first three routed units were laid out under the SDC's earlier 50 ps minimum input delay from the clock port and timed again under the present SDC, so their hold buffers were placed for the earlier constraint.
+- Layout: gfl_link_ctrl, gfl_rs_roots and gfl_align are routed and pass under the present SDC, with recovery and removal checked. gfl_align's detailed routing was run again on its global routing after the kernel's out-of-memory killer ended the router, so its figures are not yet from one complete `make pnr-gfl_align`. gfl_rs_syndrome and gfl_rs_ribm passed only under the earlier SDC, which cut rst_n. gfl_regs (two attempts, best 1,277 router violations) and gfl_fec_enc (two, best 9,933 after one detailed routing pass) are listed misses. gfl_rs_forney and the units above 40,000 cells are not laid out here, and neither are the sub-blocks of the sprayer, the extractor and the replay buffer (see Layout). gfl_link_ctrl was laid out on the RTL before the third release.
 - `make gls-top` has only gfl_link_ctrl, gfl_regs and gfl_align as gates. A build with the decoder's sub-blocks added did not fit beside the layout runs, and gfl_fec_enc cannot be swapped (one netlist per LANE_ID). Its two flop cell models are our own (syn/models/asap7_flops.v), because the platform's UDP flops race the RTL in Verilator.
 - The gfl_rs_dec synthesis row and the decoders of the eight-lane gfl_top row predate the reset of the syndrome register.
