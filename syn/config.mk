@@ -69,8 +69,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # gfl_align (mux-dense, about 12 pins per um2) had no global routing overflow
 # but left thousands of M2 end-of-line and spacing violations in detailed
 # routing, because abutted ASAP7 cells leave too few M2 tracks for pin access.
-# Padded, its violations fell from 3,950 to 387 in three passes, where before
-# the second pass still had 2,829 at 70%.
+# Padded, it routes clean in five passes (3,647 violations after the first),
+# where before the second pass still had 2,829 at 70%.
 export CORE_UTILIZATION ?= 30
 export PLACE_DENSITY ?= 0.55
 export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT ?= 2
