@@ -197,9 +197,10 @@ asynchronous rst_n of gfl_top keeps a false path.
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | gfl_link_ctrl | 1,103 | 0 | 0 | 1704.9 | 41.8 | 2000.5 | 27.8 | 1985.6 | 28.1 | 2109.3 | 21.8 | 1.3 GB | 18 min | `make pnr-gfl_link_ctrl` |
 | gfl_rs_roots | 7,062 | 0 | 0 | 1574.8 | 40.3 | 2160.7 | 37.7 | 1888.1 | 26.4 | 2193.4 | 24.2 | 3.9 GB | 60 min | `make pnr-gfl_rs_roots` |
+| gfl_rs_syndrome | 11,708 | 0 | 0 | 1291.3 | 36.9 | 1775.1 | 33.8 | 1772.6 | 24.3 | 1966.4 | 31.8 | 6.1 GB | 40 min | `make pnr-gfl_rs_syndrome` |
 | gfl_align | 9,790 | 0 | 0 | 906.0 | 43.5 | 1962.4 | 55.9 | 1683.5 | 26.2 | 2103.0 | 29.5 | 4.7 GB | 64 min | `make pnr-gfl_align`, detailed routing restarted |
 
-The rows of gfl_link_ctrl and gfl_rs_roots come from complete
+The rows of gfl_link_ctrl, gfl_rs_roots and gfl_rs_syndrome come from complete
 `make pnr-<unit>` runs from a clean start with three threads (PNR_CORES=3), on
 a machine loaded well beyond its eight cores by testbench builds. gfl_align
 went through the flow of its make target from a clean start, but the kernel
@@ -210,14 +211,12 @@ release's changes to link control. gfl_rs_roots needed 1,015 fewer cells than
 its earlier layout, because counting input delays from a capturing flop's
 clock leaves almost no hold repair to do.
 
-gfl_rs_syndrome and gfl_rs_ribm passed under the earlier SDC, which cut rst_n
-and so checked no recovery or removal. Their earlier figures follow, and
-until they are laid out again under the present SDC they are not passes of
-the present target.
+gfl_rs_ribm passed under the earlier SDC, which cut rst_n and so checked no
+recovery or removal. Its earlier figures follow, and until it is laid out
+again under the present SDC they are not a pass of the present target.
 
 | unit | cells | unrouted | DRC | WC setup | WC hold | BC setup | BC hold | target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| gfl_rs_syndrome | 11,715 | 0 | 0 | 1210.6 | 105.0 | 1733.0 | 47.5 | `make pnr-gfl_rs_syndrome` |
 | gfl_rs_ribm | 24,937 | 0 | 0 | 1476.9 | 43.6 | 1860.9 | 28.8 | `make pnr-gfl_rs_ribm` |
 
 The decoder is laid out by its sub-blocks, because gfl_rs_dec whole has
@@ -268,8 +267,8 @@ the same testbench on the synthesized netlist of gfl_regs (which has no
 routed layout), and the RAM wrapper check on both wrapper views. Each
 testbench runs on the RTL first. The last complete run (seed 1) passed all 14
 checks, with gfl_align still on its synthesized netlist. Under the present
-SDC, `make gls-gfl_link_ctrl`, `make gls-gfl_rs_roots` and
-`make gls-gfl_align` passed on the new routed netlists, on the RTL and the
+SDC, `make gls-gfl_link_ctrl`, `make gls-gfl_rs_roots`,
+`make gls-gfl_rs_syndrome` and `make gls-gfl_align` passed on the new routed netlists, on the RTL and the
 netlist each. The synthesized gfl_rs_syndrome netlist used to leave one syndrome
 bit unknown for the whole first codeword, where the RTL gave known values.
 The cause was X pessimism of the cell models (synthesis had built that bit's
@@ -305,6 +304,6 @@ checked which delays those arcs get at BC.
 - The decoder's formal proof is bounded (depth 28 at 5-beat codewords).
 - The replay buffer's proof leaves the NAK record scan open, so it covers no holdoff, ack timeout or record rule, and it checks a replay's data against the flit written for its number only while that number has been written once since the flush (Test plan, Formal proofs).
 - gfl_top at eight lanes is synthesized from unit netlists (`make synth-full`), so nothing is optimized across unit boundaries, and it is timed before placement only.
-- Layout: gfl_link_ctrl, gfl_rs_roots and gfl_align are routed and pass under the present SDC, with recovery and removal checked. gfl_align's detailed routing was run again on its global routing after the kernel's out-of-memory killer ended the router, so its figures are not yet from one complete `make pnr-gfl_align`. gfl_rs_syndrome and gfl_rs_ribm passed only under the earlier SDC, which cut rst_n. gfl_regs (two attempts, best 1,277 router violations) and gfl_fec_enc (two, best 9,933 after one detailed routing pass) are listed misses. gfl_rs_forney and the units above 40,000 cells are not laid out here, and neither are the sub-blocks of the sprayer, the extractor and the replay buffer (see Layout). gfl_link_ctrl was laid out on the RTL before the third release.
+- Layout: gfl_link_ctrl, gfl_rs_roots, gfl_rs_syndrome and gfl_align are routed and pass under the present SDC, with recovery and removal checked. gfl_align's detailed routing was run again on its global routing after the kernel's out-of-memory killer ended the router, so its figures are not yet from one complete `make pnr-gfl_align`. gfl_rs_ribm passed only under the earlier SDC, which cut rst_n. gfl_regs (two attempts, best 1,277 router violations) and gfl_fec_enc (two, best 9,933 after one detailed routing pass) are listed misses. gfl_rs_forney and the units above 40,000 cells are not laid out here, and neither are the sub-blocks of the sprayer, the extractor and the replay buffer (see Layout). gfl_link_ctrl was laid out on the RTL before the third release.
 - `make gls-top` has only gfl_link_ctrl, gfl_regs and gfl_align as gates. A build with the decoder's sub-blocks added did not fit beside the layout runs, and gfl_fec_enc cannot be swapped (one netlist per LANE_ID). Its two flop cell models are our own (syn/models/asap7_flops.v), because the platform's UDP flops race the RTL in Verilator.
 - The gfl_rs_dec synthesis row and the decoders of the eight-lane gfl_top row predate the reset of the syndrome register.
