@@ -79,7 +79,7 @@ make lint elab mutants test formal coverage
 | synth | Yosys and OpenSTA on ASAP7 at 360 MHz, unit by unit (outside CI) |
 | synth-full | gfl_top at eight lanes linked from its unit netlists and timed as one design (outside CI) |
 | pnr | the OpenROAD flow to detailed routing for the units in PNR_UNITS (outside CI) |
-| gls | gate-level reset checks of the routed units and of the synthesized gfl_align and gfl_regs in Icarus (outside CI) |
+| gls | gate-level reset checks of the routed units and of the synthesized gfl_regs in Icarus (outside CI) |
 | gls-top | top_traffic_pam4x8 with gfl_link_ctrl, gfl_regs and gfl_align as synthesized netlists, in Verilator (outside CI) |
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with yices,
@@ -205,30 +205,40 @@ still in technology mapping.
 detailed routing, from the same config and SDC as synthesis, and times the
 routed design with extracted parasitics at the slow (WC) and fast (BC)
 corners. Slacks are in ps against the 2778 ps clock, and cells exclude fill
-and tap cells. syn/README.rst describes the flow, its reports and every run.
+and tap cells. A unit passes when every net is routed, the router leaves no
+DRC violation and no setup, hold, recovery or removal slack is negative at
+either corner. syn/README.rst describes the flow, its reports and every run.
 
-| unit | cells | area um2 | unrouted nets | DRC | WC setup | WC hold | BC setup | BC hold | target |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| gfl_link_ctrl | 1,145 | 149.5 | 0 | 0 | 1642.3 | 85.7 | 1959.2 | 38.2 | `make pnr-gfl_link_ctrl` |
-| gfl_rs_roots | 8,077 | 1,176.6 | 0 | 0 | 1502.5 | 100.7 | 1862.1 | 45.8 | `make pnr-gfl_rs_roots` |
-| gfl_rs_syndrome | 11,715 | 1,762.8 | 0 | 0 | 1210.6 | 105.0 | 1733.0 | 47.5 | `make pnr-gfl_rs_syndrome` |
-| gfl_rs_ribm | 24,937 | 3,188.0 | 0 | 0 | 1476.9 | 43.6 | 1860.9 | 28.8 | `make pnr-gfl_rs_ribm` |
+A unit's rst_n is timed like its other inputs, with a minimum and a maximum
+input delay, because inside gfl_top it is the flop output of gfl_reset_sync.
+Recovery and removal are therefore checked on every reset pin. Only the
+asynchronous rst_n of gfl_top keeps a false path.
 
-The four units pass: every net routed, no DRC violation and no negative
-slack at either corner. The SDC counts each input delay from the clock pin of
-a flop that the input reaches (set_input_delay -reference_pin), with a 20 ps
-minimum, because the driving flop in gfl_top hangs on the same balanced clock
-tree. Counted from the clock port, every input path has to make up the unit's
-whole insertion delay in hold buffers. With a minimum of 0 from the port,
-gfl_rs_roots stopped in clock tree synthesis at the resizer's buffer limit,
-and with 50 ps so did gfl_fec_enc, whose tree has 190 to 350 ps of insertion
-delay. The first three units were laid out while the SDC still had the 50 ps
-minimum from the port, and their routed databases were timed again with the
-present SDC for the table (`make pnr` runs both steps from a clean start).
-gfl_rs_ribm was laid out with the present SDC by the flow steps of its make
-target. Before clock tree synthesis a reference pin has no latency, so the
-synthesis figures above are the same under either form. gfl_rs_syndrome was
-laid out with the reset of its syndrome register (see Gate-level checks).
+| unit | cells | unrouted | DRC | WC setup | WC hold | WC recovery | WC removal | BC setup | BC hold | BC recovery | BC removal | peak memory | wall time | target |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| gfl_link_ctrl | 1,103 | 0 | 0 | 1704.9 | 41.8 | 2000.5 | 27.8 | 1985.6 | 28.1 | 2109.3 | 21.8 | 1.3 GB | 18 min | `make pnr-gfl_link_ctrl` |
+| gfl_rs_roots | 7,062 | 0 | 0 | 1574.8 | 40.3 | 2160.7 | 37.7 | 1888.1 | 26.4 | 2193.4 | 24.2 | 3.9 GB | 60 min | `make pnr-gfl_rs_roots` |
+| gfl_rs_syndrome | 11,708 | 0 | 0 | 1291.3 | 36.9 | 1775.1 | 33.8 | 1772.6 | 24.3 | 1966.4 | 31.8 | 6.1 GB | 40 min | `make pnr-gfl_rs_syndrome` |
+| gfl_align | 9,790 | 0 | 0 | 906.0 | 43.5 | 1962.4 | 55.9 | 1683.5 | 26.2 | 2103.0 | 29.5 | 4.7 GB | 64 min | `make pnr-gfl_align`, detailed routing restarted |
+
+The rows of gfl_link_ctrl, gfl_rs_roots and gfl_rs_syndrome come from complete
+`make pnr-<unit>` runs from a clean start with three threads (PNR_CORES=3), on
+a machine loaded well beyond its eight cores by testbench builds. gfl_align
+went through the flow of its make target from a clean start, but the kernel
+ended its router for lack of memory 90% into the first pass, and detailed
+routing and timing were run again on the same global routing. Its routed
+figures are not yet those of one complete make target. gfl_link_ctrl was laid out on the RTL before the third
+release's changes to link control. gfl_rs_roots needed 1,015 fewer cells than
+its earlier layout, because counting input delays from a capturing flop's
+clock leaves almost no hold repair to do.
+
+gfl_rs_ribm passed under the earlier SDC, which cut rst_n and so checked no
+recovery or removal. Its earlier figures follow, and until it is laid out
+again under the present SDC they are not a pass of the present target.
+
+| unit | cells | unrouted | DRC | WC setup | WC hold | BC setup | BC hold | target |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| gfl_rs_ribm | 24,937 | 0 | 0 | 1476.9 | 43.6 | 1860.9 | 28.8 | `make pnr-gfl_rs_ribm` |
 
 The decoder is laid out by its sub-blocks, because gfl_rs_dec whole has
 81,272 cells. `make synth-<unit>` gives them as follows.
@@ -240,25 +250,32 @@ The decoder is laid out by its sub-blocks, because gfl_rs_dec whole has
 | gfl_rs_roots | 6,537 | 361 | 1,035 | 1850.8 |
 | gfl_rs_forney | 37,935 | 2,152 | 5,116 | 1999.8 |
 
+gfl_align routes on the settings of syn/config.mk (30% utilization, cells
+padded by two sites in global placement and one in detailed placement), which
+the earlier attempts had brought in. Its global routing had no overflow but
+left M4 to M7 nearly empty (M2 at 41% and M3 at 34% of their resources, M4 at
+13%). The first detailed routing pass left 3,647 violations, 2,288 of them M2
+end-of-line and end-of-line keep-out, and the following passes left 612, 414,
+14 and none. The earlier attempts were ended before their router finished,
+not by a failure to converge.
+
 These units have no routed layout, and each is a listed miss:
 
-- gfl_align, after three attempts. The best run reached 282 router
-  violations in its fourth detailed routing pass. Its DRC came from M2 pin
-  access in a mux-dense unit, which 30% utilization and cell padding
-  (syn/config.mk) cured enough for the router to converge, but no run
-  finished in the time it had.
 - gfl_regs, after two attempts, with 1,277 violations left in the second
-  detailed routing pass of the better one.
+  detailed routing pass of the better one. It was not run again here,
+  because its RTL changes in the third release.
 - gfl_fec_enc (31,130 cells), after two attempts. The first stopped in clock
-  tree synthesis at the buffer limit after 6,768 hold buffers. The second, on
-  the present SDC, needed no hold buffers and had no global routing overflow,
-  with 1183.9 ps of setup and 27.9 ps of hold slack on estimated parasitics.
-  Its first detailed routing pass left 9,933 violations, 4,185 of them M2
-  end-of-line keep-out, and we stopped it 20% into the second pass, with the
-  router at 13.1 GB, to free the machine for the CI run.
+  tree synthesis at the buffer limit after 6,768 hold buffers. The second
+  needed no hold buffers and had no global routing overflow, with 1183.9 ps
+  of setup and 27.9 ps of hold slack on estimated parasitics. Its first
+  detailed routing pass left 9,933 violations, 4,185 of them M2 end-of-line
+  keep-out, and we stopped it 20% into the second pass, with the router at
+  13.1 GB, to free the machine for the CI run. No third attempt was made,
+  because the machine never had 13 GB free while a small layout ran.
 
 gfl_rs_forney (37,935 cells), gfl_spray, gfl_rx_extract, gfl_replay,
-gfl_reseq and gfl_rs_dec whole are not laid out on this machine. The detailed
+gfl_reseq and gfl_rs_dec whole are not laid out on this machine, and neither
+are the sub-blocks of the sprayer, the extractor and the replay buffer. The detailed
 router held 5.5 GB for the 11,715 cells of gfl_rs_syndrome, 9.4 GB for
 gfl_rs_ribm and 13.1 GB for gfl_fec_enc, so units of 77,000 to 248,000 cells need more memory than the 23
 GB shared by every build here.
@@ -267,10 +284,13 @@ GB shared by every build here.
 
 `make gls` runs in Icarus from unknown flop values, with the ASAP7 cell
 models: the reset testbench of the routed netlist of every unit in PNR_UNITS,
-the same testbenches on the synthesized netlists of gfl_align and gfl_regs
-(which have no routed layout), and the RAM wrapper check on both wrapper
-views. Each testbench runs on the RTL first. The last run (seed 1) passed all
-14 checks. The synthesized gfl_rs_syndrome netlist used to leave one syndrome
+the same testbench on the synthesized netlist of gfl_regs (which has no
+routed layout), and the RAM wrapper check on both wrapper views. Each
+testbench runs on the RTL first. The last complete run (seed 1) passed all 14
+checks, with gfl_align still on its synthesized netlist. Under the present
+SDC, `make gls-gfl_link_ctrl`, `make gls-gfl_rs_roots`,
+`make gls-gfl_rs_syndrome` and `make gls-gfl_align` passed on the new routed netlists, on the RTL and the
+netlist each. The synthesized gfl_rs_syndrome netlist used to leave one syndrome
 bit unknown for the whole first codeword, where the RTL gave known values.
 The cause was X pessimism of the cell models (synthesis had built that bit's
 next value from the flop output twice, in two terms that cancel in logic), so
@@ -309,7 +329,7 @@ checked which delays those arcs get at BC.
 - The mutant rows other than M04, M24, M27 and M34 keep the test of their unit. Each schema run now ends at its first error, and every killed row ended within 71 s (M25, top_apb_regs), but the shortest test that kills each row has not been measured.
 - make lint elab mutants test formal coverage has not been timed as one command since the simulation and build changes, on eight cores or on two, so the CI targets of 30 minutes, 150 CPU-minutes and well under 120 minutes on two cores are not shown to be met.
 - gfl_top at eight lanes is synthesized from unit netlists (`make synth-full`), so nothing is optimized across unit boundaries, and it is timed before placement only.
-- Layout: gfl_link_ctrl, gfl_rs_roots, gfl_rs_syndrome and gfl_rs_ribm are routed and pass. gfl_align (three attempts, best 282 router violations), gfl_regs (two, best 1,277) and gfl_fec_enc (two, best 9,933 after one detailed routing pass) are listed misses. gfl_rs_forney and the units above 40,000 cells are not laid out here (see Layout). The first three routed units were laid out under the SDC's earlier 50 ps minimum input delay from the clock port and timed again under the present SDC, so their hold buffers were placed for the earlier constraint.
+- Layout: gfl_link_ctrl, gfl_rs_roots, gfl_rs_syndrome and gfl_align are routed and pass under the present SDC, with recovery and removal checked. gfl_align's detailed routing was run again on its global routing after the kernel's out-of-memory killer ended the router, so its figures are not yet from one complete `make pnr-gfl_align`. gfl_rs_ribm passed only under the earlier SDC, which cut rst_n. gfl_regs (two attempts, best 1,277 router violations) and gfl_fec_enc (two, best 9,933 after one detailed routing pass) are listed misses. gfl_rs_forney and the units above 40,000 cells are not laid out here, and neither are the sub-blocks of the sprayer, the extractor and the replay buffer (see Layout). gfl_link_ctrl was laid out on the RTL before the third release.
 - `make gls-top` has only gfl_link_ctrl, gfl_regs and gfl_align as gates. A build with the decoder's sub-blocks added did not fit beside the layout runs, and gfl_fec_enc cannot be swapped (one netlist per LANE_ID). Its two flop cell models are our own (syn/models/asap7_flops.v), because the platform's UDP flops race the RTL in Verilator.
 - The gfl_rs_dec synthesis row and the decoders of the eight-lane gfl_top row predate the reset of the syndrome register.
 - The register file and lane health of release 3.0 are not yet in the RTL these tests ran on. HEALTH_CORR, HEALTH_CLEAN, LANE_IRQ_STATUS and LANE_IRQ_ENABLE are unmapped, IRQ_STATUS has the four causes of release 2.0, and a lane's health does not depend on corrected symbols. Until they land, top_health_corrected, top_health_remove_on_irq, top_irq_link_lane, top_irq_errors, top_irq_w1c_meet, and top_apb_regs, top_irq_after_reset and top_cover_w1c, which now check register map 3.0, fail and are listed in dv/known_failures.txt, and the bins of their cover points in dv/coverage/known_misses.txt. The new tests ran on that RTL only, so they have not yet been seen to pass.
