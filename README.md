@@ -98,9 +98,9 @@ test, Verilator 5.052), except where the row says otherwise.
 | the same at NRZ | 150 cycles | 128 cycles | make test (top_latency) |
 | the same with every codeword corrected by the decoder, PAM4 | reported only | 147 cycles | make test (top_latency) |
 | burst of 40 flits at zero skew, PAM4, worst flit | reported only | 86 cycles | make test (top_latency) |
-| goodput at 8 PAM4 lanes, 1 uncorrectable codeword in 200 per lane, 1 us complete loop (356 cycles), against error-free, 90,000 cycles with about 100 uncorrectable codewords per direction | 98% | 98.61% (A to B), 98.60% (B to A) | make test (top_goodput) |
-| the same at 1 us of lane round trip (loop of 623 cycles) | reported only | 82.5% (A to B), 83.8% (B to A) | make test (top_goodput_rt1) |
-| the same at 2 us of lane round trip (loop of 984 cycles) | reported only | 62.8% (A to B), 61.9% (B to A) | make test (top_goodput_rt2) |
+| goodput at 8 PAM4 lanes, 1 uncorrectable codeword in 200 per lane, 1 us complete loop (356 cycles), against error-free, 90,000 cycles with about 100 uncorrectable codewords per direction | 98% | 98.54% (A to B), 98.46% (B to A) | make test (top_goodput) |
+| the same at 1 us of lane round trip (loop of 621 cycles) | reported only | 82.7% (A to B), 84.0% (B to A) | make test (top_goodput_rt1) |
+| the same at 2 us of lane round trip (loop of 984 cycles) | reported only | 62.8% (A to B), 61.8% (B to A) | make test (top_goodput_rt2) |
 | error-free goodput against summed lane capacity at the shortest, 1 us and 2 us loops | within 2% | 99.2% to 99.3% | make test (top_goodput) |
 | goodput against summed lane capacity, 1, 2, 4 and 8 lanes, PAM4, NRZ and mixed | within 2% | 98.99% to 100.5% | make test (top_goodput_mix) |
 | error-free goodput against summed lane capacity, one NRZ lane (lane 5), shortest loop (193 cycles), the lowest of the range points measured | within 2% | 98.54% (A to B and B to A) | make test (top_range_worst_nrz1) |
@@ -110,21 +110,18 @@ test, Verilator 5.052), except where the row says otherwise.
 | goodput after a lane is added under traffic, against the new capacity | reported only | 99.7% before and after | make test (top_lane_add) |
 | decoder, last beat in to first beat out, clean codeword | none | 3 cycles | make test (rs_dec_order) |
 | decoder, the same for a codeword that needs correction | none | 74 cycles | make test (rs_dec_order) |
-| tests | all pass | 91 passed, 0 failed, no known failures, on a clean clone | make test |
-| .ci/run on a clean clone, 8 cores, empty HOME | half an hour | 48 minutes in one run with a three-thread layout run beside it (about 15 minutes to the end of make mutants, 31 for the top-level build and make test, then formal and coverage), not met, measured before the simulation and build changes below | .ci/run |
-| make lint elab mutants test formal coverage from a clean build folder, 8 cores | 30 minutes and under 150 CPU-minutes | not measured since the simulation and build changes | make lint elab mutants test formal coverage |
-| the same on two cores (taskset -c 0,1, JOBS=2) | well under 120 minutes | not measured | make lint elab mutants test formal coverage JOBS=2 |
+| tests | all pass | 106 passed, 0 failed, 1 known failure (top_irq_link_lane, Known issues), on a clean clone | make test (in .ci/run) |
+| .ci/run on a clean clone, 8 cores, empty HOME | half an hour and under 150 CPU-minutes | 25 minutes 21 s wall, 88 CPU-minutes user and 2 system, with a three-thread layout run beside it for part of the time, met | .ci/run |
+| the same on two cores (taskset -c 0,1, JOBS=2) | well under 120 minutes | not measured. The 90 CPU-minutes of the eight-core run give about 45 minutes of compute on two cores, but the two-core run itself was not made | .ci/run |
 | CPU time of top_traffic_pam4x8 (10,507 cycles), coverage build | reported only | 15.0 s, against 26.4 s before the simulation changes | make test (top_traffic_pam4x8) |
 | CPU time of top_goodput (about 221,000 cycles), coverage build | reported only | 367 s, against 1,686 s of wall time in the CI run before the simulation changes, with the same goodput figures | make test (top_goodput) |
 | CPU time of top_goodput_rt1 and top_latency, coverage build | reported only | 239 s and 135 s | make test (top_goodput_rt1, top_latency) |
-| the 69 top-level tests, JOBS=2, machine load 13 to 29 | reported only | 39.8 CPU-minutes, 50 minutes wall, 67 recorded as passed and 2 (top_goodput, top_goodput_rt1) whose logs end in TEST PASSED but whose results were not recorded in that run | make test-top |
-| make mutants, JOBS=2, one compiler job, machine load 13 to 29 | reported only | 22.9 CPU-minutes, 44 minutes wall (42 of them the schema build), the 21 schema rows, the added test and the check in 135 s | make mutants |
 | top-level testbench build with coverage, one compiler job | reported only | 14 min 53 s wall and 13.2 CPU-minutes, two of the eight -O0 groups compiled beside it and not counted, on a machine with a load of about 15 | make build/tb/Vtb_top TOP_BUILD_JOBS=1 |
-| line and branch coverage of the RTL, block | 90% | lines 1084 of 1084 (100%), branches 554 of 560 (98.9%) | make coverage |
-| cover points and bins of the test plan | all hit | 290 of 290 | make coverage |
-| formal proofs | all pass | 8 of 8 pass, 7 unbounded (link_ctrl and spray_lane by pdr, reseq_window, reseq_data, spray_ingress, replay and replay_nak by k-induction) and rs_dec bounded at depth 28, which spans one 5-beat codeword in, its latency bound of 19 cycles and its 5 beats out with the queue full behind it (doc/test_plan.rst, What is not proven), 971 s in all on a machine loaded by other builds (link_ctrl 461 s of it, 6 s on a quiet machine) | make formal |
-| mutants of the FEC units | all killed or waived | 9 killed, 1 waived (M13, by reasoning) | make mutants |
-| mutants of the units tested at the top level, one schema build | all killed or waived | 18 killed, 2 proved equivalent by eqy (M26, M32), 1 known survivor (M21) | make mutants |
+| line and branch coverage of the RTL, block | 90% | lines 1131 of 1131 (100%), branches 574 of 580 (99.0%) | make coverage |
+| cover points and bins of the test plan | all hit | 334 of 336, the other two listed in Known issues and dv/coverage/known_misses.txt | make coverage |
+| formal proofs | all pass | 8 of 8 pass, 7 unbounded (link_ctrl and spray_lane by pdr, reseq_window and reseq_data by k-induction at k=10, spray_ingress, replay and replay_nak at k=4) and rs_dec bounded at depth 28, which spans one 5-beat codeword in, its latency bound of 19 cycles and its 5 beats out with the queue full behind it (doc/test_plan.rst, What is not proven), 194 s of proof time in the .ci/run above | make formal |
+| mutants of the FEC units | all killed or waived | 9 killed, 1 waived (M13, by reasoning) | make mutants (in .ci/run) |
+| mutants of the units tested at the top level, one schema build | all killed or waived | 26 killed (M37 to M43 drawn for the third release among them, M21 by top_nak_period_start), 2 proved equivalent by eqy (M26, M32), no survivor | make mutants (in .ci/run) |
 | protocol models | no error | link: 1.69 M and 3.91 M states to depth 20 in two runs, replay pipeline: 895,004 states, full, in about 180 s | make model (run once, not in CI) |
 
 The goodput spread over seeds 1 to 3 is in doc/test_plan.rst. Seed 1 is the
@@ -324,14 +321,16 @@ checked which delays those arcs get at BC.
 - Mutants M13 (aligner), M32 (sprayer) and M26 (registers) survive their tests and are waived. M26 and M32 are proved equivalent by eqy on the present RTL (make mutants-eqy, not in CI). The last run, with JOBS=2 on a machine loaded by other builds, took 80 s for M26 and 4,667 s for M32, whose gfl_spray_ctrl now splits into 12,248 partitions after the INIT fill of empty slots. M13 is waived as equivalent by reasoning only.
 - M21 (a first NAK period one cycle longer after a flush) survived its table test. The specification now places the start and end of the first NAK period after rst_n and after a re-initialization (doc/interface.rst, NAK flits), and top_nak_period_start checks them at B through NAK_PERIOD writes timed from those starts. Run once on a copy with M21 applied, the test failed on the RX NAK checker's a_nak_due_requested. The make mutants figures above predate the test and have not been rerun, and dv/mutants/known_survivors.tsv is now empty. The other rows that survived their table tests are killed by tests added for them (dv/mutants/added_tests.tsv: M04, M21, M24, M27, M31, M34) or by bound checker rules in their table tests (M29, M31), as doc/test_plan.rst (Mutants) lists. Mutants M06, M07, M20, M23 and M28 left the table because their lines were rewritten.
 - The decoder's formal proof is bounded at depth 28 at 5-beat codewords, which spans the first codeword's passage at the latency bound with four more queued behind it, but not the second codeword's latency bound or a correcting codeword that follows a correcting one.
-- make formal took 971 s on a loaded machine, and link_ctrl alone 461 s of its 600 s limit, so a proof can time out and fail the target when the machine is busy.
+- make formal took 971 s on a machine loaded by other builds, with link_ctrl alone at 461 s of its 600 s limit, against 194 s of proof time in the .ci/run of Measured results, so a proof can time out and fail the target on a busy machine.
 - The replay buffer's proof leaves the NAK record scan open and proves the candidate check before a read against the holdoff bits as the unit holds them, but not how those bits are set, cleared and rotated, nor any ack timeout rule. The record queue and scan are proven apart (replay_nak) with free O, N and holdoff bits. The replay proof checks a replay's data against the flit written for its number only while that number has been written once since the flush (Test plan, Formal proofs).
 - The mutant rows other than M04, M24, M27 and M34 keep the test of their unit. Each schema run now ends at its first error, and every killed row ended within 71 s (M25, top_apb_regs), but the shortest test that kills each row has not been measured.
-- make lint elab mutants test formal coverage has not been timed as one command since the simulation and build changes, on eight cores or on two, so the CI targets of 30 minutes, 150 CPU-minutes and well under 120 minutes on two cores are not shown to be met.
 - gfl_top at eight lanes is synthesized from unit netlists (`make synth-full`), so nothing is optimized across unit boundaries, and it is timed before placement only.
 - Layout: gfl_link_ctrl, gfl_rs_roots, gfl_rs_syndrome and gfl_align are routed and pass under the present SDC, with recovery and removal checked. gfl_align's detailed routing was run again on its global routing after the kernel's out-of-memory killer ended the router, so its figures are not yet from one complete `make pnr-gfl_align`. gfl_rs_ribm passed only under the earlier SDC, which cut rst_n. gfl_regs (two attempts, best 1,277 router violations) and gfl_fec_enc (two, best 9,933 after one detailed routing pass) are listed misses. gfl_rs_forney and the units above 40,000 cells are not laid out here, and neither are the sub-blocks of the sprayer, the extractor and the replay buffer (see Layout). gfl_link_ctrl was laid out on the RTL before the third release.
 - `make gls-top` has only gfl_link_ctrl, gfl_regs and gfl_align as gates. A build with the decoder's sub-blocks added did not fit beside the layout runs, and gfl_fec_enc cannot be swapped (one netlist per LANE_ID). Its two flop cell models are our own (syn/models/asap7_flops.v), because the platform's UDP flops race the RTL in Verilator.
 - The gfl_rs_dec synthesis row and the decoders of the eight-lane gfl_top row predate the reset of the syndrome register.
-- The register file and lane health of release 3.0 are not yet in the RTL these tests ran on. HEALTH_CORR, HEALTH_CLEAN, LANE_IRQ_STATUS and LANE_IRQ_ENABLE are unmapped, IRQ_STATUS has the four causes of release 2.0, and a lane's health does not depend on corrected symbols. Until they land, top_health_corrected, top_health_remove_on_irq, top_irq_link_lane, top_irq_errors, top_irq_w1c_meet, and top_apb_regs, top_irq_after_reset and top_cover_w1c, which now check register map 3.0, fail and are listed in dv/known_failures.txt, and the bins of their cover points in dv/coverage/known_misses.txt. The new tests ran on that RTL only, so they have not yet been seen to pass.
 - The PROTOCOL cause is raised in top_irq_errors by a test hook that adds a valid codeword onto the one carrying a chosen flit, so the far RX takes a well-formed replay 1536 numbers ahead of E, or the same flit with an ack past its N-1. The lane model has no hook of its own for this.
 - top_irq_w1c_meet sees a W1C write meet its event only through irq, with one cause enabled and writes every two cycles. A write that clears the last enabled lane bit while a lane event sets another is not arranged. The cover probe's meet_w1c point still treats IRQ_STATUS bit 2 as a W1C event bit of release 2.0.
+- CI was timed on eight cores only. The two-core time (taskset -c 0,1, JOBS=2) was not measured, so the aim of well under 120 minutes on two cores is shown only by the 90 CPU-minutes of the eight-core run.
+- The synthesis rows of gfl_regs, gfl_rx_extract, gfl_link_ctrl and gfl_spray and the eight-lane gfl_top row predate the third release's RTL (lane health, interrupt registers, STATUS numbers, INIT while DOWN). make synth and make synth-full were not run on it.
+- Layout of the third release is incomplete. gfl_rs_ribm passed only under the earlier SDC, without recovery and removal. gfl_fec_enc (two attempts, best 9,933 violations after one pass) and gfl_regs (two attempts, best 1,277, and its RTL changed since) are listed misses. gfl_rs_forney and the sub-blocks of gfl_spray, gfl_rx_extract, gfl_replay and gfl_reseq have no layout, and make gls-top still swaps only three small units.
+- The kept STATUS number is forgotten when the stored peer epoch changes or when every RX lane has been down for INIT_GUARD + 1 cycles. The link control checker checks the idle-lanes flag to the cycle, but no test shows the effect of forgetting at the ports (Design review, rows 38 and 44).
