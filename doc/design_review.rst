@@ -460,7 +460,7 @@ models outside CI.
        LOCAL_LANES, which differ at a lane soft reset and at relock.
      - serious
      - Fixed. The cause follows LOCAL_LANES.
-     - top_health_corrected, top_irq_link_lane (a known failure), the
+     - top_health_corrected, top_irq_link_lane, the
        gfl_regs_checker rules
      - in the suite
    * - 42

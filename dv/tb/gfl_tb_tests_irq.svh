@@ -409,6 +409,9 @@ class gfl_irq_tests extends gfl_health_tests;
       env.write(1, GFL_REG_LANE_RST, lanes);
       env.clocks(60);
       write_then_read(1, GFL_REG_LANE_RST, 0, GFL_APB_ACT_NONE, 0, 2, value);
+      // A's lanes unlock only at the next codeword count, so the relock is
+      // awaited after the unlock
+      wait_field(0, GFL_REG_LANE_LOCK, {24'd0, lanes}, 32'h00, 5000, "A: reset lanes unlocked");
       wait_field(0, GFL_REG_LANE_LOCK, 32'hff, 32'hff, 60000, "A: every lane locked again");
       wait_field(0, GFL_REG_LOCAL_LANES, 32'hff, 32'hff, 20000, "A: every lane healthy again");
       wait_field(1, GFL_REG_LOCAL_LANES, 32'hff, 32'hff, 60000, "B: every lane healthy again");

@@ -110,7 +110,7 @@ test, Verilator 5.052), except where the row says otherwise.
 | goodput after a lane is added under traffic, against the new capacity | reported only | 99.7% before and after | make test (top_lane_add) |
 | decoder, last beat in to first beat out, clean codeword | none | 3 cycles | make test (rs_dec_order) |
 | decoder, the same for a codeword that needs correction | none | 74 cycles | make test (rs_dec_order) |
-| tests | all pass | 106 passed, 0 failed, 1 known failure (top_irq_link_lane, Known issues), on a clean clone | make test (in .ci/run) |
+| tests | all pass | 106 passed, 0 failed, 1 known failure (top_irq_link_lane) in that run. The test then had its lane soft reset groups fixed to wait for the far lanes to unlock before waiting for their relock, and passed alone (seed 1, COVERAGE=0 build), so none is listed now | make test (in .ci/run) |
 | .ci/run on a clean clone, 8 cores, empty HOME | half an hour and under 150 CPU-minutes | 25 minutes 21 s wall, 88 CPU-minutes user and 2 system, with a three-thread layout run beside it for part of the time, met | .ci/run |
 | the same on two cores (taskset -c 0,1, JOBS=2) | well under 120 minutes | not measured. The 90 CPU-minutes of the eight-core run give about 45 minutes of compute on two cores, but the two-core run itself was not made | .ci/run |
 | CPU time of top_traffic_pam4x8 (10,507 cycles), coverage build | reported only | 15.0 s, against 26.4 s before the simulation changes | make test (top_traffic_pam4x8) |
@@ -118,7 +118,7 @@ test, Verilator 5.052), except where the row says otherwise.
 | CPU time of top_goodput_rt1 and top_latency, coverage build | reported only | 239 s and 135 s | make test (top_goodput_rt1, top_latency) |
 | top-level testbench build with coverage, one compiler job | reported only | 14 min 53 s wall and 13.2 CPU-minutes, two of the eight -O0 groups compiled beside it and not counted, on a machine with a load of about 15 | make build/tb/Vtb_top TOP_BUILD_JOBS=1 |
 | line and branch coverage of the RTL, block | 90% | lines 1131 of 1131 (100%), branches 574 of 580 (99.0%) | make coverage |
-| cover points and bins of the test plan | all hit | 334 of 336, the other two listed in Known issues and dv/coverage/known_misses.txt | make coverage |
+| cover points and bins of the test plan | all hit | 334 of 336 in that run, the lock-loss bin of cg_health_change missed only because top_irq_link_lane failed, and the stale bin listed in Known issues and dv/coverage/known_misses.txt | make coverage |
 | formal proofs | all pass | 8 of 8 pass, 7 unbounded (link_ctrl and spray_lane by pdr, reseq_window and reseq_data by k-induction at k=10, spray_ingress, replay and replay_nak at k=4) and rs_dec bounded at depth 28, which spans one 5-beat codeword in, its latency bound of 19 cycles and its 5 beats out with the queue full behind it (doc/test_plan.rst, What is not proven), 194 s of proof time in the .ci/run above | make formal |
 | mutants of the FEC units | all killed or waived | 9 killed, 1 waived (M13, by reasoning) | make mutants (in .ci/run) |
 | mutants of the units tested at the top level, one schema build | all killed or waived | 26 killed (M37 to M43 drawn for the third release among them, M21 by top_nak_period_start), 2 proved equivalent by eqy (M26, M32), no survivor | make mutants (in .ci/run) |
@@ -311,7 +311,6 @@ checked which delays those arcs get at BC.
 
 ## Known issues
 
-- top_irq_link_lane fails (seed 1, cycle 9661). After lane soft resets of B's lanes 0xaa, A's LANE_IRQ_STATUS shows the health-changed bits of all eight RX lanes (0xffaaaa) where the model expects only lanes 0xaa (0xaaaaaa), with no lock change on lanes 0x55. The cause, in the RTL or in the model's health windows after the previous group's relock, has not been found. The test is in dv/known_failures.txt, and the lock-loss bin of cg_health_change, which only this test samples, is in dv/coverage/known_misses.txt.
 - No test makes a stale flit any more. A DOWN side now sends INIT instead of NULL, so the stale drop of an UP side (CNT_STALE) is reached only by a peer that breaks the protocol, and the rogue flit hook does not send a flit of another epoch yet. The stale bin of rx_drop_kind is in dv/coverage/known_misses.txt.
 - CNT_NAK_DROP is checked against a bound, not an exact count, because the specification drops a NAK at a full record queue without bounding how often that happens. Under the error rates of top_random_errors and top_reinit_errors the bound allows 25 to 75 drops where the design makes a few, so there the counter gets little more than a range check (Test plan, Reference model).
 - The RX lane queues are two flits deep because the sprayer never sends two flits of one kind (DATA of one bank or NAK) in consecutive slots of a lane, and the RX merge pairs INIT flits (doc/architecture.rst, Slot alternation). That depth comes from a cycle model with random lane skews and kinds and a local search, not from a proof. top_one_bank_7lanes and top_one_bank_8lanes put replays of one bank on seven and eight lanes at 48 beats of skew and check at the ports that nothing but the spoiled flits is NAKed, replayed or lost. On seed 1, 568 (seven lanes) and 540 (eight lanes) of 768 chosen flits failed their CRC, each was replayed exactly twice, no other number was NAKed or replayed and every counter matched the model, but the ports cannot show the queue depth itself.
