@@ -92,6 +92,30 @@ ifneq ($(filter $(SYN_UNIT),$(SYN_DENSE_PIN_UNITS)),)
   export FASTROUTE_TCL = $(SYN_ROOT)/syn/fastroute.tcl
 endif
 
+# WIDE-PORT SUB-BLOCKS
+# The sub-blocks of the sprayer and the extractor pass whole flits across their
+# ports, up to 10,290 port bits (gfl_rx_merge). A die sized for 30% utilization
+# has room on M4 and M5, two tracks apart, for about half of them. Their pins
+# are placed on M4 to M7, and where even that is too few the die side is set
+# from the port count, at 0.02 um per port bit, which leaves 40% of the pin
+# positions free. The core then sits well below 30% utilization.
+SYN_WIDE_PORT_UNITS := gfl_spray_dispatch gfl_spray_ctrl gfl_spray_lane \
+	gfl_rx_merge gfl_rx_check gfl_rx_loss gfl_rx_nak
+SYN_DIE_SIDE_gfl_spray_dispatch := 128
+SYN_DIE_SIDE_gfl_spray_ctrl := 96
+SYN_DIE_SIDE_gfl_spray_lane := 144
+SYN_DIE_SIDE_gfl_rx_merge := 208
+ifneq ($(filter $(SYN_UNIT),$(SYN_WIDE_PORT_UNITS)),)
+  export IO_PLACER_H = M4 M6
+  export IO_PLACER_V = M5 M7
+endif
+ifneq ($(SYN_DIE_SIDE_$(SYN_UNIT)),)
+  SYN_DIE_SIDE := $(SYN_DIE_SIDE_$(SYN_UNIT))
+  export CORE_UTILIZATION =
+  export DIE_AREA = 0 0 $(SYN_DIE_SIDE) $(SYN_DIE_SIDE)
+  export CORE_AREA = 2 2 $(shell expr $(SYN_DIE_SIDE) - 2) $(shell expr $(SYN_DIE_SIDE) - 2)
+endif
+
 # TIMING REPAIR
 # Hold is repaired with a 20 ps margin, because the repair works on estimated
 # parasitics and the final check on parasitics extracted from the routes.
