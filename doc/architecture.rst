@@ -70,7 +70,7 @@ Units
      - flit store by sequence number, duplicate drop, window checks, in-order
        release, delivered ack
    * - Registers
-     - gfl_regs, gfl_regs_events
+     - gfl_regs, gfl_regs_events, gfl_regs_counter
      - 1
      - APB slave, configuration, status, counters, interrupts
    * - Link control
@@ -307,7 +307,11 @@ Events
 ~~~~~~
 
 Every ev\_ input of gfl_regs is a count for the current cycle (0, 1 or 2 where
-two bits wide), and gfl_regs_events adds it to the matching counter.
+two bits wide), and gfl_regs_events adds it to the matching counter. Each of
+the link, lane and lane TX data counters is one gfl_regs_counter, which
+decodes its own word address, clears on a write to it and adds the increment
+of the same cycle after the clear. The three arrays differ only in the
+increment width and the address.
 
 Pipelines and latency
 ---------------------

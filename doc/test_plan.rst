@@ -1516,7 +1516,7 @@ also printed for each unit, which the report forms from these files:
    * - gfl_reseq
      - gfl_reseq.v
    * - gfl_regs
-     - gfl_regs.v, gfl_regs_events.v
+     - gfl_regs.v, gfl_regs_events.v, gfl_regs_counter.v
    * - gfl_link_ctrl
      - gfl_link_ctrl.v
    * - gfl_top

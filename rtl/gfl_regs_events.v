@@ -313,71 +313,63 @@ module gfl_regs_events #(
   endgenerate
 
   // COUNTERS
-  // A write of any value clears. The clear applies before the same cycle's
-  // increment, so the increment is kept.
   genvar counter;
   generate
     for (counter = 0; counter < LINK_CNT_NUM; counter = counter + 1) begin : g_link_cnt
-      localparam [ADDR_W-1:0] ADDR = LINK_CNT_ADDR[counter*ADDR_W+:ADDR_W];
-
-      wire [LINK_INC_W-1:0] inc = link_inc[counter*LINK_INC_W+:LINK_INC_W];
-      wire hit = (addr_word == ADDR);
-      wire clear = apb_write && hit;
-      reg [CNT_W-1:0] count_q;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          count_q <= {CNT_W{1'b0}};
-        end else if (clear || (inc != {LINK_INC_W{1'b0}})) begin
-          count_q <= (clear ? {CNT_W{1'b0}} : count_q) + {{(CNT_W - LINK_INC_W) {1'b0}}, inc};
-        end
-      end
-
-      assign link_hit[counter] = hit;
-      assign link_read[counter*CNT_W+:CNT_W] = hit ? count_q : {CNT_W{1'b0}};
+      gfl_regs_counter #(
+          .COUNT_W(CNT_W),
+          .INC_W  (LINK_INC_W),
+          .ADDR_W (ADDR_W),
+          .ADDR   (LINK_CNT_ADDR[counter*ADDR_W+:ADDR_W])
+      ) u_counter (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .apb_write(apb_write),
+          .addr_word(addr_word),
+          .increment(link_inc[counter*LINK_INC_W+:LINK_INC_W]),
+          .hit      (link_hit[counter]),
+          .read_data(link_read[counter*CNT_W+:CNT_W])
+      );
     end
 
     for (counter = 0; counter < LANE_CNT_NUM; counter = counter + 1) begin : g_lane_cnt
       localparam integer LANE = counter / LANE_CNT_FIELDS;
       localparam integer FIELD = counter % LANE_CNT_FIELDS;
       localparam [31:0] ADDR_FULL = LANE_CNT_BASE + LANE * GFL_REG_LANE_CNT_STRIDE + FIELD * 4;
-      localparam [ADDR_W-1:0] ADDR = ADDR_FULL[ADDR_W-1:0];
 
-      wire [LANE_INC_W-1:0] inc = lane_inc[counter*LANE_INC_W+:LANE_INC_W];
-      wire hit = (addr_word == ADDR);
-      wire clear = apb_write && hit;
-      reg [CNT_W-1:0] count_q;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          count_q <= {CNT_W{1'b0}};
-        end else if (clear || (inc != {LANE_INC_W{1'b0}})) begin
-          count_q <= (clear ? {CNT_W{1'b0}} : count_q) + {{(CNT_W - LANE_INC_W) {1'b0}}, inc};
-        end
-      end
-
-      assign lane_hit[counter] = hit;
-      assign lane_read[counter*CNT_W+:CNT_W] = hit ? count_q : {CNT_W{1'b0}};
+      gfl_regs_counter #(
+          .COUNT_W(CNT_W),
+          .INC_W  (LANE_INC_W),
+          .ADDR_W (ADDR_W),
+          .ADDR   (ADDR_FULL[ADDR_W-1:0])
+      ) u_counter (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .apb_write(apb_write),
+          .addr_word(addr_word),
+          .increment(lane_inc[counter*LANE_INC_W+:LANE_INC_W]),
+          .hit      (lane_hit[counter]),
+          .read_data(lane_read[counter*CNT_W+:CNT_W])
+      );
     end
 
     for (counter = 0; counter < NUM_LANES; counter = counter + 1) begin : g_data_cnt
       localparam [31:0] ADDR_FULL = DATA_CNT_BASE + counter * GFL_REG_LANE_TX_DATA_STRIDE;
-      localparam [ADDR_W-1:0] ADDR = ADDR_FULL[ADDR_W-1:0];
 
-      wire hit = (addr_word == ADDR);
-      wire clear = apb_write && hit;
-      reg [CNT_W-1:0] count_q;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          count_q <= {CNT_W{1'b0}};
-        end else if (clear || ev_lane_tx_data[counter]) begin
-          count_q <= (clear ? {CNT_W{1'b0}} : count_q) + {{(CNT_W - 1) {1'b0}}, ev_lane_tx_data[counter]};
-        end
-      end
-
-      assign data_hit[counter] = hit;
-      assign data_read[counter*CNT_W+:CNT_W] = hit ? count_q : {CNT_W{1'b0}};
+      gfl_regs_counter #(
+          .COUNT_W(CNT_W),
+          .INC_W  (1),
+          .ADDR_W (ADDR_W),
+          .ADDR   (ADDR_FULL[ADDR_W-1:0])
+      ) u_counter (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .apb_write(apb_write),
+          .addr_word(addr_word),
+          .increment(ev_lane_tx_data[counter]),
+          .hit      (data_hit[counter]),
+          .read_data(data_read[counter*CNT_W+:CNT_W])
+      );
     end
   endgenerate
 

@@ -2,6 +2,7 @@
 rtl/gfl_reset_sync.v
 rtl/gfl_ram_1rw.v
 rtl/gfl_ram_1r1w.v
+rtl/gfl_regs_counter.v
 rtl/gfl_regs_events.v
 rtl/gfl_regs.v
 rtl/gfl_link_ctrl.v
