@@ -21,7 +21,7 @@ module gfl_fec_enc #(
   input wire rst_n;
   input wire cfg_lane_rst;
   input wire cfg_lane_tx_en;
-  input wire [12-1:0] cfg_marker_ivl;
+  input wire [GFL_MARKER_IVL_W-1:0] cfg_marker_ivl;
   output wire enc_slot_req;
   input wire sp_slot_valid;
   input wire [GFL_FLIT_W-1:0] sp_slot_flit;
