@@ -25,10 +25,10 @@ module gfl_align (
   input wire clk;
   input wire rst_n;
   input wire cfg_lane_rst;
-  input wire [12-1:0] cfg_marker_ivl;
-  input wire [4-1:0] cfg_lock_good;
-  input wire [4-1:0] cfg_loss_bad;
-  input wire [8-1:0] cfg_loss_uncorr;
+  input wire [GFL_MARKER_IVL_W-1:0] cfg_marker_ivl;
+  input wire [GFL_MARKER_COUNT_W-1:0] cfg_lock_good;
+  input wire [GFL_MARKER_COUNT_W-1:0] cfg_loss_bad;
+  input wire [GFL_LOSS_UNCORR_W-1:0] cfg_loss_uncorr;
   input wire [GFL_TIMER_W-1:0] cfg_nobeat_timeout;
   input wire pma_rx_valid;
   input wire [GFL_BEAT_W-1:0] pma_rx_data;
@@ -43,8 +43,8 @@ module gfl_align (
 
   localparam integer WINDOW_W = 2 * GFL_BEAT_W;
   localparam integer OFFSET_W = 8;
-  localparam integer GOOD_W = 4;
-  localparam integer UNCORR_W = 8;
+  localparam integer GOOD_W = GFL_MARKER_COUNT_W;
+  localparam integer UNCORR_W = GFL_LOSS_UNCORR_W;
   localparam integer ERR_GROUPS = 8;
   localparam integer ERR_GROUP_W = GFL_MARKER_CMP_W / ERR_GROUPS;
   localparam integer GROUP_SUM_W = 5;
