@@ -103,8 +103,8 @@ module gfl_spray #(
   input wire [NUM_LANES-1:0] enc_slot_req;
   output wire [NUM_LANES-1:0] sp_slot_valid;
   output wire [NUM_LANES*GFL_FLIT_W-1:0] sp_slot_flit;
-  output wire [2-1:0] sp_ev_tx_flits;
-  output wire [2-1:0] sp_ev_replay_flits;
+  output wire [GFL_EVENT_COUNT_W-1:0] sp_ev_tx_flits;
+  output wire [GFL_EVENT_COUNT_W-1:0] sp_ev_replay_flits;
   output wire sp_ev_nak_tx;
   output wire [NUM_LANES-1:0] sp_ev_lane_data;
 

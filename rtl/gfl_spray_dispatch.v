@@ -82,7 +82,7 @@ module gfl_spray_dispatch #(
   output wire second_replay;
   output wire [GFL_SEQ_W-1:0] lane_mark;  // G
   output wire [GFL_SEQ_W-1:0] sp_next_seq;  // G + 1
-  output wire [1:0] sp_ev_replay_flits;
+  output wire [GFL_EVENT_COUNT_W-1:0] sp_ev_replay_flits;
   output wire [NL-1:0] sp_ev_lane_data;  // DATA written into the lane's queue
 
   // LANE PICK
@@ -357,12 +357,12 @@ module gfl_spray_dispatch #(
   end
 
   // EVENTS
-  reg [1:0] ev_replay_flits_q;
+  reg [GFL_EVENT_COUNT_W-1:0] ev_replay_flits_q;
   reg [NL-1:0] ev_lane_data_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ev_replay_flits_q <= 2'd0;
+      ev_replay_flits_q <= {GFL_EVENT_COUNT_W{1'b0}};
       ev_lane_data_q    <= {NL{1'b0}};
     end else begin
       ev_replay_flits_q <= {1'b0, take_replay0} + {1'b0, take_replay1};

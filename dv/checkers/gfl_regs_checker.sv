@@ -1,37 +1,43 @@
 // APB response, interrupt and configuration invariants of the register file and its events block
 module gfl_regs_checker #(
-    parameter int NUM_LANES = 8
+    parameter int NUM_LANES = 8,
+    parameter int ADDR_W = 12,
+    parameter int DATA_W = 32,
+    parameter int WINDOW_W = 11,
+    parameter int MARKER_IVL_W = 12,
+    parameter int EVENT_COUNT_W = 2,
+    parameter int IRQ_W = 8
 ) (
-    input wire                   clk,
-    input wire                   rst_n,
-    input wire                   psel,
-    input wire                   penable,
-    input wire                   pwrite,
-    input wire [           11:0] paddr,
-    input wire [           31:0] pwdata,
-    input wire [           31:0] prdata,
-    input wire                   pready,
-    input wire                   pslverr,
-    input wire                   irq,
-    input wire [           10:0] cfg_window,
-    input wire [           11:0] cfg_marker_ivl,
-    input wire [  NUM_LANES-1:0] cfg_lane_rst,
-    input wire                   addr_mapped,
-    input wire                   reg_read_only,
-    input wire [  NUM_LANES-1:0] sts_lane_locked,
-    input wire [  NUM_LANES-1:0] sts_lane_healthy,
-    input wire [  NUM_LANES-1:0] ev_lane_uncorr,
-    input wire                   ev_link_up,
-    input wire                   ev_link_down,
-    input wire                   ev_ack_err,
-    input wire [            1:0] ev_seq_err,
-    input wire                   ev_ack_timeout,
-    input wire                   ev_nak_drop,
-    input wire [            1:0] ev_crc_err,
-    input wire [            7:0] irq_status_q,
-    input wire [            7:0] irq_enable_q,
-    input wire [3*NUM_LANES-1:0] lane_irq_status_q,
-    input wire [3*NUM_LANES-1:0] lane_irq_enable_q
+    input wire                     clk,
+    input wire                     rst_n,
+    input wire                     psel,
+    input wire                     penable,
+    input wire                     pwrite,
+    input wire [       ADDR_W-1:0] paddr,
+    input wire [       DATA_W-1:0] pwdata,
+    input wire [       DATA_W-1:0] prdata,
+    input wire                     pready,
+    input wire                     pslverr,
+    input wire                     irq,
+    input wire [     WINDOW_W-1:0] cfg_window,
+    input wire [ MARKER_IVL_W-1:0] cfg_marker_ivl,
+    input wire [    NUM_LANES-1:0] cfg_lane_rst,
+    input wire                     addr_mapped,
+    input wire                     reg_read_only,
+    input wire [    NUM_LANES-1:0] sts_lane_locked,
+    input wire [    NUM_LANES-1:0] sts_lane_healthy,
+    input wire [    NUM_LANES-1:0] ev_lane_uncorr,
+    input wire                     ev_link_up,
+    input wire                     ev_link_down,
+    input wire                     ev_ack_err,
+    input wire [EVENT_COUNT_W-1:0] ev_seq_err,
+    input wire                     ev_ack_timeout,
+    input wire                     ev_nak_drop,
+    input wire [EVENT_COUNT_W-1:0] ev_crc_err,
+    input wire [        IRQ_W-1:0] irq_status_q,
+    input wire [        IRQ_W-1:0] irq_enable_q,
+    input wire [  3*NUM_LANES-1:0] lane_irq_status_q,
+    input wire [  3*NUM_LANES-1:0] lane_irq_enable_q
 );
 
   `include "gfl_defs.vh"
@@ -53,7 +59,7 @@ module gfl_regs_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) psel && penable && !pready |=> pready)
   else $error("transfer held by reset did not complete");
 
-  assert property (@(posedge clk) disable iff (!rst_n) !pready |-> prdata == 32'd0 && !pslverr)
+  assert property (@(posedge clk) disable iff (!rst_n) !pready |-> prdata == '0 && !pslverr)
   else $error("prdata or pslverr set before the first access after reset");
 
   // APB
@@ -67,7 +73,7 @@ module gfl_regs_checker #(
   else $error("unmapped access without pslverr");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      setup && !pwrite && !addr_mapped |=> prdata == 32'd0)
+      setup && !pwrite && !addr_mapped |=> prdata == '0)
   else $error("unmapped read returned nonzero data");
 
   assert property (@(posedge clk) disable iff (!rst_n) setup && pwrite && reg_read_only |=> pslverr)
@@ -85,7 +91,7 @@ module gfl_regs_checker #(
 
   logic [NUM_LANES-1:0] locked_last;
   logic [NUM_LANES-1:0] healthy_last;
-  logic [7:0] cause;
+  logic [IRQ_W-1:0] cause;
   logic [LANE_IRQ_N-1:0] lane_cause;
   logic [LANE_IRQ_N-1:0] lane_wdata;
 
@@ -103,10 +109,10 @@ module gfl_regs_checker #(
     cause = '0;
     cause[GFL_IRQ_LINK_UP] = ev_link_up;
     cause[GFL_IRQ_LINK_DOWN] = ev_link_down;
-    cause[GFL_IRQ_PROTOCOL] = ev_ack_err || ev_seq_err != 2'd0;
+    cause[GFL_IRQ_PROTOCOL] = ev_ack_err || ev_seq_err != '0;
     cause[GFL_IRQ_ACK_TIMEOUT] = ev_ack_timeout;
     cause[GFL_IRQ_NAK_DROP] = ev_nak_drop;
-    cause[GFL_IRQ_CRC_ERR] = ev_crc_err != 2'd0;
+    cause[GFL_IRQ_CRC_ERR] = ev_crc_err != '0;
     cause[GFL_IRQ_UNCORR] = (ev_lane_uncorr & ~cfg_lane_rst) != '0;
     lane_cause = {
       sts_lane_healthy ^ healthy_last,
@@ -120,16 +126,16 @@ module gfl_regs_checker #(
     };
   end
 
-  wire [11:0] word = {paddr[11:2], 2'b00};
+  wire [ADDR_W-1:0] word = {paddr[ADDR_W-1:2], 2'b00};
   wire write = psel && penable && pready && pwrite;
-  wire [7:0] irq_clear = (write && word == GFL_REG_IRQ_STATUS) ? pwdata[7:0] : 8'd0;
+  wire [IRQ_W-1:0] irq_clear = (write && word == GFL_REG_IRQ_STATUS) ? pwdata[IRQ_W-1:0] : '0;
   wire [LANE_IRQ_N-1:0] lane_clear = (write && word == GFL_REG_LANE_IRQ_STATUS) ? lane_wdata : '0;
   wire lane_pending = (lane_irq_status_q & lane_irq_enable_q) != '0;
 
   // IRQ_STATUS
   // Every bit but 2 is set by its cause, cleared by a W1C write only without a
   // cause in the same cycle, and otherwise holds.
-  for (genvar b = 0; b < 8; b++) begin : g_irq_bit
+  for (genvar b = 0; b < IRQ_W; b++) begin : g_irq_bit
     if (b != GFL_IRQ_LANE) begin : g_cause
       a_irq_cause_sets :
       assert property (@(posedge clk) disable iff (!rst_n) cause[b] |=> irq_status_q[b])
@@ -153,7 +159,7 @@ module gfl_regs_checker #(
   else $error("IRQ_STATUS bit 2 differs from LANE_IRQ_STATUS & LANE_IRQ_ENABLE");
 
   a_irq_level :
-  assert property (@(posedge clk) disable iff (!rst_n) irq == ((irq_status_q & irq_enable_q) != 8'd0))
+  assert property (@(posedge clk) disable iff (!rst_n) irq == ((irq_status_q & irq_enable_q) != '0))
   else $error("irq differs from IRQ_STATUS and IRQ_ENABLE");
 
   // LANE_IRQ_STATUS
@@ -177,7 +183,7 @@ module gfl_regs_checker #(
 
   // A read of either lane register returns the fields at bits 0, 8 and 16,
   // and 0 in the bits of missing lanes.
-  function automatic logic [31:0] lane_word(logic [LANE_IRQ_N-1:0] fields);
+  function automatic logic [DATA_W-1:0] lane_word(logic [LANE_IRQ_N-1:0] fields);
     lane_word = '0;
     lane_word[GFL_LANE_IRQ_LOCK_GAINED_LSB+:NUM_LANES] = fields[0+:NUM_LANES];
     lane_word[GFL_LANE_IRQ_LOCK_LOST_LSB+:NUM_LANES] = fields[NUM_LANES+:NUM_LANES];
@@ -203,7 +209,7 @@ module gfl_regs_checker #(
       cfg_window >= GFL_WINDOW_MIN && cfg_window <= GFL_RST_WINDOW)
   else $error("cfg_window %0d outside 2 to 1024", cfg_window);
 
-  assert property (@(posedge clk) disable iff (!rst_n) cfg_marker_ivl != 12'd0)
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_marker_ivl != '0)
   else $error("cfg_marker_ivl is zero");
 
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({prdata, pready, pslverr, irq}))
@@ -213,7 +219,13 @@ endmodule
 
 // The interrupt registers are held in the events block
 bind gfl_regs gfl_regs_checker #(
-    .NUM_LANES(NUM_LANES)
+    .NUM_LANES(NUM_LANES),
+    .ADDR_W(GFL_APB_ADDR_W),
+    .DATA_W(GFL_APB_DATA_W),
+    .WINDOW_W(GFL_WINDOW_W),
+    .MARKER_IVL_W(GFL_MARKER_IVL_W),
+    .EVENT_COUNT_W(GFL_EVENT_COUNT_W),
+    .IRQ_W(GFL_IRQ_W)
 ) u_chk (
     .irq_status_q(u_events.irq_status_q),
     .irq_enable_q(u_events.irq_enable_q),

@@ -2,23 +2,25 @@
 import gfl_tb_pkg::gfl_tb_cover;
 
 // REPLAY BUFFER
-module gfl_tb_cover_replay_probe (
+module gfl_tb_cover_replay_probe
+  import gfl_ref_pkg::*;
+(
     input logic clk,
     input logic rst_n,
     input logic lc_flush,
-    input logic [19:0] cfg_holdoff_period,
-    input logic [1:0] sp_rb_wr_valid,
-    input logic [23:0] sp_rb_wr_seq,
-    input logic [11:0] sp_next_seq,
-    input logic [11:0] rb_oldest,
-    input logic [1:0] ex_peer_ack_valid,
-    input logic [23:0] ex_peer_ack,
+    input logic [GFL_TIMER_W-1:0] cfg_holdoff_period,
+    input logic [GFL_SLOTS-1:0] sp_rb_wr_valid,
+    input logic [2*GFL_SEQ_W-1:0] sp_rb_wr_seq,
+    input logic [GFL_SEQ_W-1:0] sp_next_seq,
+    input logic [GFL_SEQ_W-1:0] rb_oldest,
+    input logic [GFL_SLOTS-1:0] ex_peer_ack_valid,
+    input logic [2*GFL_SEQ_W-1:0] ex_peer_ack,
     input logic ex_nak_rx_valid,
-    input logic [11:0] ex_nak_rx_base,
-    input logic [511:0] ex_nak_rx_map,
-    input logic [1:0] rb_rp_valid,
-    input logic [1:0] sp_rb_rp_ready,
-    input logic [23:0] rb_rp_seq,
+    input logic [GFL_SEQ_W-1:0] ex_nak_rx_base,
+    input logic [GFL_NAK_MAP_W-1:0] ex_nak_rx_map,
+    input logic [GFL_SLOTS-1:0] rb_rp_valid,
+    input logic [GFL_SLOTS-1:0] sp_rb_rp_ready,
+    input logic [2*GFL_SEQ_W-1:0] rb_rp_seq,
     input logic rb_ev_ack_timeout
 );
   localparam longint NAK_RECENT = 32;
@@ -26,9 +28,9 @@ module gfl_tb_cover_replay_probe (
   longint cycle;
   longint last_nak_cycle;
   longint replayed_at[4096];
-  logic [11:0] next_last;
-  logic [11:0] oldest_last;
-  logic [1:0] offer_last;
+  logic [GFL_SEQ_W-1:0] next_last;
+  logic [GFL_SEQ_W-1:0] oldest_last;
+  logic [GFL_SLOTS-1:0] offer_last;
   logic flush_last;
 
   initial begin
@@ -104,17 +106,19 @@ module gfl_tb_cover_replay_probe (
 endmodule
 
 // RESEQUENCER
-module gfl_tb_cover_reseq_probe (
+module gfl_tb_cover_reseq_probe
+  import gfl_ref_pkg::*;
+(
     input logic clk,
     input logic rst_n,
     input logic lc_flush,
     input logic lc_link_up,
-    input logic [1:0] ex_rs_wr_valid,
-    input logic [23:0] ex_rs_wr_seq,
-    input logic [11:0] rs_expected,
-    input logic [1023:0] rs_entered
+    input logic [GFL_SLOTS-1:0] ex_rs_wr_valid,
+    input logic [2*GFL_SEQ_W-1:0] ex_rs_wr_seq,
+    input logic [GFL_SEQ_W-1:0] rs_expected,
+    input logic [GFL_WINDOW_MAX-1:0] rs_entered
 );
-  logic [11:0] expected_last;
+  logic [GFL_SEQ_W-1:0] expected_last;
   logic flush_last;
 
   always @(posedge clk) begin
@@ -133,18 +137,20 @@ module gfl_tb_cover_reseq_probe (
 endmodule
 
 // LINK CONTROL
-module gfl_tb_cover_link_probe (
+module gfl_tb_cover_link_probe
+  import gfl_ref_pkg::*;
+(
     input logic clk,
     input logic rst_n,
     input logic cfg_link_rst,
     input logic ex_init_rx_valid,
-    input logic [1:0] ex_init_rx_epoch,
+    input logic [GFL_EPOCH_W-1:0] ex_init_rx_epoch,
     input logic ex_init_rx_echo_valid,
-    input logic [1:0] ex_init_rx_echo_epoch,
+    input logic [GFL_EPOCH_W-1:0] ex_init_rx_echo_epoch,
     input logic ex_init_rx_sender_up,
-    input logic [1:0] lc_link_state,
-    input logic [1:0] lc_epoch,
-    input logic [1:0] lc_peer_epoch,
+    input logic [GFL_LINK_STATE_W-1:0] lc_link_state,
+    input logic [GFL_EPOCH_W-1:0] lc_epoch,
+    input logic [GFL_EPOCH_W-1:0] lc_peer_epoch,
     input logic lc_peer_epoch_valid,
     input logic lc_init_send
 );
@@ -155,8 +161,8 @@ module gfl_tb_cover_link_probe (
   localparam longint ANSWER_DELAY = 8;  // an answer later than this waited for the limit
 
   longint cycle;
-  logic [1:0] state_last;
-  logic [1:0] epoch_last;
+  logic [GFL_LINK_STATE_W-1:0] state_last;
+  logic [GFL_EPOCH_W-1:0] epoch_last;
   logic rst_n_last;
   int bad_kind;  // 1 soft reset, 2 new epoch, 3 missing echo, 4 wrong echo
   longint bad_cycle;
@@ -240,16 +246,18 @@ module gfl_tb_cover_link_probe (
 endmodule
 
 // ALIGNER
-module gfl_tb_cover_align_probe (
+module gfl_tb_cover_align_probe
+  import gfl_ref_pkg::*;
+(
     input logic clk,
     input logic rst_n,
     input logic cfg_lane_rst,
-    input logic [7:0] cfg_loss_uncorr,
-    input logic [19:0] cfg_nobeat_timeout,
+    input logic [GFL_LOSS_UNCORR_W-1:0] cfg_loss_uncorr,
+    input logic [GFL_TIMER_W-1:0] cfg_nobeat_timeout,
     input logic pma_rx_valid,
     input logic dec_cw_done,
     input logic dec_cw_uncorr,
-    input logic [11:0] dec_cw_count,
+    input logic [GFL_LF_COUNT_W-1:0] dec_cw_count,
     input logic al_locked,
     input logic al_ev_lock_loss
 );
@@ -260,7 +268,7 @@ module gfl_tb_cover_align_probe (
   longint skip_cycle;
   longint run_cycle;
   int uncorr_run;
-  logic [11:0] count_last;
+  logic [GFL_LF_COUNT_W-1:0] count_last;
   logic count_known;
 
   initial begin
@@ -294,43 +302,48 @@ module gfl_tb_cover_align_probe (
 endmodule
 
 // REGISTERS
-module gfl_tb_cover_regs_probe (
+module gfl_tb_cover_regs_probe
+  import gfl_ref_pkg::*;
+  import gfl_tb_pkg::*;
+#(
+    parameter int NUM_LANES = 8
+) (
     input logic clk,
     input logic rst_n,
     input logic psel,
     input logic penable,
     input logic pwrite,
-    input logic [11:0] paddr,
-    input logic [31:0] pwdata,
-    input logic [7:0] sts_lane_locked,
-    input logic [7:0] ev_lane_cw,
-    input logic [7:0] ev_lane_uncorr,
-    input logic [31:0] ev_lane_corr_count,
-    input logic [7:0] ev_lane_lock_loss,
+    input logic [GFL_APB_ADDR_W-1:0] paddr,
+    input logic [GFL_APB_DATA_W-1:0] pwdata,
+    input logic [NUM_LANES-1:0] sts_lane_locked,
+    input logic [NUM_LANES-1:0] ev_lane_cw,
+    input logic [NUM_LANES-1:0] ev_lane_uncorr,
+    input logic [NUM_LANES*GFL_CORR_COUNT_W-1:0] ev_lane_corr_count,
+    input logic [NUM_LANES-1:0] ev_lane_lock_loss,
     input logic ev_link_up,
     input logic ev_link_down,
     input logic ev_reinit,
-    input logic [1:0] ev_tx_flits,
-    input logic [1:0] ev_replay_flits,
+    input logic [GFL_EVENT_COUNT_W-1:0] ev_tx_flits,
+    input logic [GFL_EVENT_COUNT_W-1:0] ev_replay_flits,
     input logic ev_nak_tx,
     input logic ev_nak_drop,
     input logic ev_ack_timeout,
     input logic ev_ack_err,
     input logic ev_nak_rx,
-    input logic [1:0] ev_crc_err,
-    input logic [1:0] ev_stale,
-    input logic [1:0] ev_not_up_drop,
-    input logic [10:0] ev_lost,
-    input logic [1:0] ev_rx_flits,
-    input logic [1:0] ev_dup,
-    input logic [1:0] ev_seq_err
+    input logic [GFL_EVENT_COUNT_W-1:0] ev_crc_err,
+    input logic [GFL_EVENT_COUNT_W-1:0] ev_stale,
+    input logic [GFL_EVENT_COUNT_W-1:0] ev_not_up_drop,
+    input logic [GFL_LOST_INC_W-1:0] ev_lost,
+    input logic [GFL_EVENT_COUNT_W-1:0] ev_rx_flits,
+    input logic [GFL_EVENT_COUNT_W-1:0] ev_dup,
+    input logic [GFL_EVENT_COUNT_W-1:0] ev_seq_err
 );
   localparam logic [11:0] REG_IRQ_STATUS = 12'h0c0;
   localparam logic [11:0] REG_CNT_FIRST = 12'h100;
   localparam int LINK_COUNTERS = 15;
   localparam logic [11:0] REG_LANE_CNT_BASE = 12'h200;
 
-  logic [7:0] locked_last;
+  logic [NUM_LANES-1:0] locked_last;
 
   always @(posedge clk) begin
     gfl_tb_cover points;
@@ -351,8 +364,8 @@ module gfl_tb_cover_regs_probe (
       if (ev_ack_err) points.cg_ack_error.sample(1'b1);
 
       // Codewords
-      for (int lane = 0; lane < 8; lane++) begin
-        if (ev_lane_cw[lane]) points.cg_corrected_count.sample(ev_lane_uncorr[lane] ? 16 : int'(ev_lane_corr_count[lane*4+:4]));
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (ev_lane_cw[lane]) points.cg_corrected_count.sample(ev_lane_uncorr[lane] ? 16 : int'(ev_lane_corr_count[lane*GFL_CORR_COUNT_W+:GFL_CORR_COUNT_W]));
       end
 
       // Writes meeting events
@@ -364,10 +377,10 @@ module gfl_tb_cover_regs_probe (
         for (int c = 0; c < LINK_COUNTERS; c++) begin
           if (word == REG_CNT_FIRST + 12'(c * 4) && link_event[c]) points.cg_meet_counter_clear.sample(0);
         end
-        for (int lane = 0; lane < 8; lane++) begin
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
           logic [11:0] base;
           base = REG_LANE_CNT_BASE + 12'(lane * 16);
-          if ((word == base && ev_lane_cw[lane] && ev_lane_corr_count[lane*4+:4] != 4'd0) ||
+          if ((word == base && ev_lane_cw[lane] && ev_lane_corr_count[lane*GFL_CORR_COUNT_W+:GFL_CORR_COUNT_W] != '0) ||
               (word == base + 12'd4 && ev_lane_uncorr[lane]) ||
               (word == base + 12'd8 && ev_lane_lock_loss[lane]) ||
               (word == base + 12'd12 && ev_lane_cw[lane]))
@@ -442,7 +455,9 @@ bind gfl_align gfl_tb_cover_align_probe u_cover (
     .al_ev_lock_loss(al_ev_lock_loss)
 );
 
-bind gfl_regs gfl_tb_cover_regs_probe u_cover (
+bind gfl_regs gfl_tb_cover_regs_probe #(
+    .NUM_LANES(NUM_LANES)
+) u_cover (
     .clk(clk),
     .rst_n(rst_n),
     .psel(psel),

@@ -358,7 +358,7 @@ checked which delays those arcs get at BC.
 
 ## Known issues
 
-- Some ports still have bare widths instead of named ones: the ports of gfl_align and gfl_fec_enc, the two-bit event pairs of gfl_reseq and gfl_spray, and the ports of gfl_regs_checker and the cover probe. gfl_rx_health keeps local width names, now set from the shared ones.
+- Some ports still have bare widths instead of named ones: the two-bit event pairs of gfl_reseq (rs_ev_rx_flits, rs_ev_dup, rs_ev_seq_err) and sp_ev_tx_flits of gfl_spray_ingress, the two-flit pairs between the sprayer, the replay buffer, the extractor and the resequencer (sp_rb_wr_valid, rb_rp_valid, sp_rb_rp_ready, new_pop, ex_peer_ack_valid, ex_peer_ack_strict, ex_rs_wr_valid and s1_valid of gfl_rx_merge), the error length of gfl_rs_ribm and gfl_rs_roots (err_len, verdict_count), and the ports of the bound checkers other than gfl_regs_checker and gfl_rx_health_checker. gfl_rx_health keeps local width names, now set from the shared ones.
 - CNT_NAK_DROP is checked against a bound, not an exact count, because the specification drops a NAK at a full record queue without bounding how often that happens. Under the error rates of top_random_errors and top_reinit_errors the bound allows 25 to 75 drops where the design makes a few, so there the counter gets little more than a range check (Test plan, Reference model).
 - The RX lane queues are two flits deep because the sprayer never sends two flits of one kind (DATA of one bank or NAK) in consecutive slots of a lane, and the RX merge pairs INIT flits (doc/architecture.rst, Slot alternation). That depth comes from a cycle model with random lane skews and kinds and a local search, not from a proof. top_one_bank_7lanes and top_one_bank_8lanes put replays of one bank on seven and eight lanes at 48 beats of skew and check at the ports that nothing but the spoiled flits is NAKed, replayed or lost. On seed 1, 568 (seven lanes) and 540 (eight lanes) of 768 chosen flits failed their CRC, each was replayed exactly twice, no other number was NAKed or replayed and every counter matched the model, but the ports cannot show the queue depth itself.
 - Goodput over the range was first measured with STATUS_PERIOD at a reset value of 1024 cycles, where STATUS took 1.4% of an NRZ lane. Every grid point passed (all-NRZ rows 98.28% to 98.94%), but top_range_worst_nrz6_2us gave 97.94% in its shorter window and missed. The reset value is now 4096 (doc/interface.rst, INIT and STATUS flits), the named range tests pass with 0.9% or more to spare, and make range was run again on the new reset value (all 72 points 99.27% to 100.28%). The named range tests gave the same figures in the .ci/run of Measured results as in those runs, and the other goodput tests program their own STATUS_PERIOD, so their figures did not change. A figure within about 0.7% of the line can still depend on the window (doc/test_plan.rst, Goodput over the range).
