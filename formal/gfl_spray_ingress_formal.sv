@@ -203,8 +203,20 @@ module gfl_spray_ingress_formal (
   wire [1:0] presented = {1'b0, u_ingress.rb_wr_valid_q[0]} + {1'b0, u_ingress.rb_wr_valid_q[1]};
   wire [GFL_SEQ_W-1:0] buffered_next = taken_q - {{(GFL_SEQ_W - 2) {1'b0}}, staged};
 
+  // The buffer entries gathered from the slices
+  wire [GFL_NEWBUF_DEPTH*GFL_FLIT_W-1:0] buf_entries;
+
+  genvar slice;
+  genvar entry;
+  for (slice = 0; slice < GFL_NEWBUF_SLICES; slice = slice + 1) begin : g_slice
+    for (entry = 0; entry < GFL_NEWBUF_DEPTH; entry = entry + 1) begin : g_entry
+      assign buf_entries[entry*GFL_FLIT_W+slice*GFL_NEWBUF_SLICE_W+:GFL_NEWBUF_SLICE_W] =
+          u_ingress.g_newbuf[slice].u_newbuf.entries_q[entry*GFL_NEWBUF_SLICE_W+:GFL_NEWBUF_SLICE_W];
+    end
+  end
+
   function [GFL_FLIT_W-1:0] entry_of(input [2:0] index);
-    entry_of = u_ingress.buf_q[index*GFL_FLIT_W+:GFL_FLIT_W];
+    entry_of = buf_entries[index*GFL_FLIT_W+:GFL_FLIT_W];
   endfunction
 
   integer position;

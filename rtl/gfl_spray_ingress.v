@@ -24,12 +24,13 @@ module gfl_spray_ingress (
 
   `include "gfl_defs.vh"
 
-  localparam integer BUF_DEPTH = 8;
-  localparam integer BUF_PTR_W = 3;
+  localparam integer BUF_DEPTH = GFL_NEWBUF_DEPTH;
+  localparam integer BUF_PTR_W = GFL_NEWBUF_PTR_W;
   localparam integer BUF_COUNT_W = 4;
   localparam [GFL_WINDOW_W-1:0] WINDOW_MIN = 2;
   localparam [BUF_COUNT_W:0] BUF_ROOM_NEEDED = BUF_DEPTH[BUF_COUNT_W:0] - GFL_SLOTS[BUF_COUNT_W:0];
   localparam [GFL_SEQ_W:0] WINDOW_BEAT = GFL_SLOTS[GFL_SEQ_W:0];
+  localparam integer SLICE_W = GFL_NEWBUF_SLICE_W;
 
   input wire clk;
   input wire rst_n;
@@ -116,25 +117,7 @@ module gfl_spray_ingress (
       .crc (in_crc1)
   );
 
-  // NEW-FLIT BUFFER
-  // Held as one flat register rather than an array, so synthesis keeps it in
-  // flops instead of asking for a memory macro.
-  reg [BUF_DEPTH*GFL_FLIT_W-1:0] buf_q;
-
-  function automatic [GFL_FLIT_W-1:0] buf_read;
-    input [BUF_DEPTH*GFL_FLIT_W-1:0] entries;
-    input [BUF_PTR_W-1:0] index;
-    integer slot;
-    begin
-      buf_read = entries[0+:GFL_FLIT_W];
-      for (slot = 1; slot < BUF_DEPTH; slot = slot + 1) begin
-        if (index == slot[BUF_PTR_W-1:0]) begin
-          buf_read = entries[slot*GFL_FLIT_W+:GFL_FLIT_W];
-        end
-      end
-    end
-  endfunction
-
+  // BUFFER POINTERS
   reg [BUF_PTR_W-1:0] buf_wr_ptr_q;
   reg [BUF_PTR_W-1:0] buf_rd_ptr_q;
   reg [BUF_COUNT_W-1:0] buf_count_q;
@@ -144,23 +127,6 @@ module gfl_spray_ingress (
   wire [BUF_PTR_W-1:0] buf_rd_ptr1 = buf_rd_ptr_q + 1'b1;
   wire [   BUF_COUNT_W-1:0] buf_count_d = buf_count_q + {{(BUF_COUNT_W - 2) {1'b0}}, push_count} -
       {{(BUF_COUNT_W - 2) {1'b0}}, new_pop};
-
-  genvar entry;
-  generate
-    for (entry = 0; entry < BUF_DEPTH; entry = entry + 1) begin : g_buf
-      localparam [BUF_PTR_W-1:0] INDEX = entry;
-      wire write0 = in_valid_q[0] && (buf_wr_ptr_q == INDEX);
-      wire write1 = in_valid_q[1] && (buf_wr_ptr1 == INDEX);
-
-      always @(posedge clk) begin
-        if (write0 && !lc_flush) begin
-          buf_q[entry*GFL_FLIT_W+:GFL_FLIT_W] <= {in_crc0, in_data0};
-        end else if (write1 && !lc_flush) begin
-          buf_q[entry*GFL_FLIT_W+:GFL_FLIT_W] <= {in_crc1, in_data1};
-        end
-      end
-    end
-  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -179,7 +145,6 @@ module gfl_spray_ingress (
   end
 
   assign new_count = buf_count_q;
-  assign new_flit  = {buf_read(buf_q, buf_rd_ptr1), buf_read(buf_q, buf_rd_ptr_q)};
 
   // READY FOR THE NEXT BEAT
   // Space is reserved for the flits still in the ingress stage, because the
@@ -208,8 +173,8 @@ module gfl_spray_ingress (
   reg  [           1:0] rb_wr_valid_q;
   reg  [ BUF_PTR_W-1:0] rb_wr_ptr_q;
   wire [ BUF_PTR_W-1:0] rb_wr_ptr1 = rb_wr_ptr_q + 1'b1;
-  wire [GFL_FLIT_W-1:0] rb_wr_flit0 = buf_read(buf_q, rb_wr_ptr_q);
-  wire [GFL_FLIT_W-1:0] rb_wr_flit1 = buf_read(buf_q, rb_wr_ptr1);
+  wire [GFL_FLIT_W-1:0] rb_wr_flit0;
+  wire [GFL_FLIT_W-1:0] rb_wr_flit1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -229,6 +194,48 @@ module gfl_spray_ingress (
     rb_wr_flit1[GFL_HDR_SEQ_LSB+:GFL_SEQ_W], rb_wr_flit0[GFL_HDR_SEQ_LSB+:GFL_SEQ_W]
   };
   assign sp_rb_wr_flit = {rb_wr_flit1, rb_wr_flit0};
+
+  // NEW-FLIT BUFFER
+  // The entries sit in bit slices that share the pointers and write selects
+  // computed here, so that every slice has the same layout.
+  wire [GFL_FLIT_W-1:0] in_flit0 = {in_crc0, in_data0};
+  wire [GFL_FLIT_W-1:0] in_flit1 = {in_crc1, in_data1};
+  wire [ BUF_DEPTH-1:0] buf_write0_sel;
+  wire [ BUF_DEPTH-1:0] buf_write1_sel;
+  wire [GFL_FLIT_W-1:0] new_flit0;
+  wire [GFL_FLIT_W-1:0] new_flit1;
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < BUF_DEPTH; entry = entry + 1) begin : g_buf_sel
+      localparam [BUF_PTR_W-1:0] INDEX = entry;
+      assign buf_write0_sel[entry] = in_valid_q[0] && !lc_flush && (buf_wr_ptr_q == INDEX);
+      assign buf_write1_sel[entry] = in_valid_q[1] && !lc_flush && (buf_wr_ptr1 == INDEX);
+    end
+  endgenerate
+
+  genvar slice;
+  generate
+    for (slice = 0; slice < GFL_NEWBUF_SLICES; slice = slice + 1) begin : g_newbuf
+      gfl_spray_newbuf u_newbuf (
+          .clk        (clk),
+          .write0_sel (buf_write0_sel),
+          .write1_sel (buf_write1_sel),
+          .write0_data(in_flit0[slice*SLICE_W+:SLICE_W]),
+          .write1_data(in_flit1[slice*SLICE_W+:SLICE_W]),
+          .read_ptr0  (buf_rd_ptr_q),
+          .read_ptr1  (buf_rd_ptr1),
+          .store_ptr0 (rb_wr_ptr_q),
+          .store_ptr1 (rb_wr_ptr1),
+          .read_data0 (new_flit0[slice*SLICE_W+:SLICE_W]),
+          .read_data1 (new_flit1[slice*SLICE_W+:SLICE_W]),
+          .store_data0(rb_wr_flit0[slice*SLICE_W+:SLICE_W]),
+          .store_data1(rb_wr_flit1[slice*SLICE_W+:SLICE_W])
+      );
+    end
+  endgenerate
+
+  assign new_flit = {new_flit1, new_flit0};
 
   // EVENTS
   reg [1:0] ev_tx_flits_q;

@@ -58,6 +58,12 @@ localparam integer GFL_INIT_ECHO_VALID_BIT = 2;
 localparam integer GFL_INIT_ECHO_EPOCH_LSB = 3;
 localparam integer GFL_INIT_SENDER_UP_BIT = 5;
 
+// TX NEW-FLIT BUFFER
+localparam integer GFL_NEWBUF_DEPTH = 8;
+localparam integer GFL_NEWBUF_PTR_W = 3;
+localparam integer GFL_NEWBUF_SLICES = 4;  // gfl_spray_newbuf instances, each a bit slice of every entry
+localparam integer GFL_NEWBUF_SLICE_W = GFL_FLIT_W / GFL_NEWBUF_SLICES;
+
 // CLIENT BEAT
 localparam integer GFL_SLOTS = 2;
 localparam integer GFL_CLIENT_W = 1920;  // slot 0 in [959:0], it takes the lower number
