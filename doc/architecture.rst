@@ -897,6 +897,13 @@ per lane, 16 kbit over eight lanes) stay in flops for these reasons.
   take four such macros (6,224 um2) against about 4,800 um2 of flops, and one
   lane queue would use 2 of 64 rows in each of four macros.
 
+The new-flit buffer is built from four gfl_spray_newbuf instances, each
+holding one 256-bit slice (GFL_NEWBUF_SLICE_W) of all eight entries with its
+two write ports and four read ports. gfl_spray_ingress keeps the write and
+read pointers, decodes the two one-hot write selects and gives every slice the
+same selects and pointers. The slices are identical, so the layout of one
+covers all four. The split adds no logic and no cycle on any path.
+
 The RX lane queues hold 16 kbit over eight lanes and stay in
 flops because each is only two entries deep and is read by the merge in every
 cycle. A RAM of two 1024-bit words per lane would cost more than the flops and
