@@ -61,7 +61,7 @@ localparam integer GFL_INIT_SENDER_UP_BIT = 5;
 // TX NEW-FLIT BUFFER
 localparam integer GFL_NEWBUF_DEPTH = 8;
 localparam integer GFL_NEWBUF_PTR_W = 3;
-localparam integer GFL_NEWBUF_SLICES = 4;  // gfl_spray_newbuf instances, each a bit slice of every entry
+localparam integer GFL_NEWBUF_SLICES = 4;  // gfl_spray_newbuf instances, one bit slice each
 localparam integer GFL_NEWBUF_SLICE_W = GFL_FLIT_W / GFL_NEWBUF_SLICES;
 
 // CLIENT BEAT
