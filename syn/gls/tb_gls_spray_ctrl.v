@@ -94,7 +94,13 @@ module tb_gls_spray_ctrl;
   // and fill_flit while fill_init is set. The NAK and INIT bodies hold
   // unreset fields until their first request.
   wire [1+5*NUM_LANES+2-1:0] control_all = {
-    sp_nak_req_ready, write_nak, write_init, write_status, ctrl_busy, ctrl_busy_next, fill_init,
+    sp_nak_req_ready,
+    write_nak,
+    write_init,
+    write_status,
+    ctrl_busy,
+    ctrl_busy_next,
+    fill_init,
     sp_ev_nak_tx
   };
   wire [4*GFL_FLIT_W-1:0] flits_defined = {
@@ -164,7 +170,7 @@ module tb_gls_spray_ctrl;
 
       if (nak_taken || !ex_nak_req_valid) begin
         ex_nak_req_valid = ({$random(seed)} % 5) == 0;
-        ex_nak_req_base = {$random(seed)} & 12'hfe0;
+        ex_nak_req_base  = {$random(seed)} & 12'hfe0;
         for (word = 0; word < GFL_NAK_MAP_W / 32; word = word + 1) begin
           ex_nak_req_map[word*32+:32] = $random(seed);
         end

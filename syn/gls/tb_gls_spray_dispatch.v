@@ -229,8 +229,9 @@ module tb_gls_spray_dispatch;
       errors = errors + 1;
     end
     if (errors == 0) begin
-      $display("TEST PASSED: gfl_spray_dispatch, %0d cycles, %0d write cycles, %0d replays, signature %h",
-               cycle, write_count, replay_count, signature);
+      $display(
+          "TEST PASSED: gfl_spray_dispatch, %0d cycles, %0d write cycles, %0d replays, signature %h",
+          cycle, write_count, replay_count, signature);
     end
     $finish;
   end
