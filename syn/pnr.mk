@@ -39,7 +39,8 @@ $(addprefix pnr-,$(filter-out gfl_top,$(SYN_ALL_UNITS))): pnr-%: synth-check
 
 # GATE-LEVEL CHECK OF UNITS
 # Each unit runs its reset testbench in Icarus from unknown values, first on
-# the RTL to check the testbench. A unit in PNR_UNITS is checked on its routed
+# the RTL to check the testbench. The two runs must end on the same PASS line,
+# whose counts and output signature show that the netlist ran as the RTL did. A unit in PNR_UNITS is checked on its routed
 # netlist, and a missing one fails the check rather than starting a layout run.
 # A unit in GLS_SYNTH_UNITS is checked on the netlist of its own synthesis run,
 # which comes first.
@@ -78,3 +79,8 @@ $(addprefix gls-,$(GLS_TB_UNITS)): gls-gfl_%:
 	@for name in gls_$*_rtl gls_$*_netlist; do \
 	  grep -qx PASS $(GLS_BUILD)/results/$$name || { echo "gls: $$name FAILED"; exit 1; }; \
 	done
+	@grep "^TEST PASSED" $(GLS_BUILD)/logs/gls_$*_rtl.log >$(GLS_BUILD)/$*_rtl.pass
+	@grep "^TEST PASSED" $(GLS_BUILD)/logs/gls_$*_netlist.log >$(GLS_BUILD)/$*_netlist.pass
+	@cmp -s $(GLS_BUILD)/$*_rtl.pass $(GLS_BUILD)/$*_netlist.pass || \
+	  { echo "gls: gls_$* FAILED, the netlist run ends differently from the RTL run"; \
+	    cat $(GLS_BUILD)/$*_rtl.pass $(GLS_BUILD)/$*_netlist.pass; exit 1; }
