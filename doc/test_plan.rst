@@ -1514,7 +1514,7 @@ also printed for each unit, which the report forms from these files:
    * - gfl_rx_extract
      - gfl_rx_extract.v, ``gfl_rx_*.v``
    * - gfl_reseq
-     - gfl_reseq.v
+     - gfl_reseq.v, ``gfl_reseq_*.v``
    * - gfl_regs
      - gfl_regs.v, gfl_regs_events.v
    * - gfl_link_ctrl

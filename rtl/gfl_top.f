@@ -29,5 +29,8 @@ rtl/gfl_rx_loss.v
 rtl/gfl_rx_nak.v
 rtl/gfl_rx_health.v
 rtl/gfl_rx_extract.v
+rtl/gfl_reseq_window.v
+rtl/gfl_reseq_bank.v
+rtl/gfl_reseq_output.v
 rtl/gfl_reseq.v
 rtl/gfl_top.v

@@ -208,4 +208,10 @@ module gfl_reseq_checker (
 
 endmodule
 
-bind gfl_reseq gfl_reseq_checker u_chk (.*);
+// The buffer counts are held in the output block
+bind gfl_reseq gfl_reseq_checker u_chk (
+    .buffer_count_q(u_output.buffer_count_q),
+    .committed(u_output.committed),
+    .load_count(u_output.load_count),
+    .*
+);

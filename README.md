@@ -358,7 +358,7 @@ checked which delays those arcs get at BC.
 
 ## Known issues
 
-- Some ports still have bare widths instead of named ones: the ports of gfl_align and gfl_fec_enc, the two-bit event pairs of gfl_reseq and gfl_spray, and the ports of gfl_regs_checker and the cover probe. gfl_rx_health keeps local width names, now set from the shared ones.
+- Some ports still have bare widths instead of named ones: the ports of gfl_align and gfl_fec_enc, the two-bit event pairs of gfl_spray, and the ports of gfl_regs_checker and the cover probe. gfl_rx_health keeps local width names, now set from the shared ones.
 - The three counter arrays of gfl_regs_events (link, lane and lane TX data counters) repeat one counter pattern with a different increment width and address, which one counter module could serve. It was left as it is to avoid an RTL change after the final test run.
 - CNT_NAK_DROP is checked against a bound, not an exact count, because the specification drops a NAK at a full record queue without bounding how often that happens. Under the error rates of top_random_errors and top_reinit_errors the bound allows 25 to 75 drops where the design makes a few, so there the counter gets little more than a range check (Test plan, Reference model).
 - The RX lane queues are two flits deep because the sprayer never sends two flits of one kind (DATA of one bank or NAK) in consecutive slots of a lane, and the RX merge pairs INIT flits (doc/architecture.rst, Slot alternation). That depth comes from a cycle model with random lane skews and kinds and a local search, not from a proof. top_one_bank_7lanes and top_one_bank_8lanes put replays of one bank on seven and eight lanes at 48 beats of skew and check at the ports that nothing but the spoiled flits is NAKed, replayed or lost. On seed 1, 568 (seven lanes) and 540 (eight lanes) of 768 chosen flits failed their CRC, each was replayed exactly twice, no other number was NAKed or replayed and every counter matched the model, but the ports cannot show the queue depth itself.
