@@ -230,22 +230,22 @@ module gfl_reseq_formal (
   // HELPER INVARIANTS
   // These tie the reference to the unit's own state so that induction closes.
   // They name internal registers and are not part of the checked behaviour.
-  wire [SEQ_W-1:0] in_flight = {{(SEQ_W - 1) {1'b0}}, u_reseq.u_output.rd_valid_s1[0]} +
-      {{(SEQ_W - 1) {1'b0}}, u_reseq.u_output.rd_valid_s1[1]};
-  wire [SEQ_W-1:0] queued = {{(SEQ_W - 3) {1'b0}}, u_reseq.u_output.buffer_count_q} + in_flight;
-  wire beat_live = u_reseq.u_output.out_valid_q && !u_reseq.u_output.out_stale_q;
+  wire [SEQ_W-1:0] in_flight = {{(SEQ_W - 1) {1'b0}}, u_reseq.u_release.rd_valid_s1[0]} +
+      {{(SEQ_W - 1) {1'b0}}, u_reseq.u_release.rd_valid_s1[1]};
+  wire [SEQ_W-1:0] queued = {{(SEQ_W - 3) {1'b0}}, u_reseq.u_release.buffer_count_q} + in_flight;
+  wire beat_live = u_reseq.u_release.out_valid_q && !u_reseq.u_release.out_stale_q;
   wire [SEQ_W-1:0] beat_flits = !beat_live ? {SEQ_W{1'b0}} :
-      (u_reseq.u_output.out_user_q[1] ? 2'd2 : 2'd1);
+      (u_reseq.u_release.out_user_q[1] ? 2'd2 : 2'd1);
 
   integer slot;
   always @(posedge clk) begin
     if (started_q && rst_n) begin
       assert (queued <= 4);
-      assert (rs_expected - u_reseq.u_output.out_next_q == queued);
-      assert (u_reseq.u_output.out_next_q - next_q == beat_flits);
-      assert (!beat_live || u_reseq.u_output.out_last_q == u_reseq.u_output.out_next_q - 1'b1);
-      assert (!beat_live || u_reseq.u_output.out_user_q == 2'b01 || u_reseq.u_output.out_user_q == 2'b11);
-      assert (stale_q == (u_reseq.u_output.out_valid_q && u_reseq.u_output.out_stale_q));
+      assert (rs_expected - u_reseq.u_release.out_next_q == queued);
+      assert (u_reseq.u_release.out_next_q - next_q == beat_flits);
+      assert (!beat_live || u_reseq.u_release.out_last_q == u_reseq.u_release.out_next_q - 1'b1);
+      assert (!beat_live || u_reseq.u_release.out_user_q == 2'b01 || u_reseq.u_release.out_user_q == 2'b11);
+      assert (stale_q == (u_reseq.u_release.out_valid_q && u_reseq.u_release.out_stale_q));
       for (slot = 0; slot < SPACE; slot = slot + 1) begin
         if (slot[SEQ_W-1:0] - next_q < rs_expected - next_q) begin
           assert (held_q[slot]);
@@ -262,7 +262,7 @@ module gfl_reseq_formal (
   // Where the followed flit's data sits, stage by stage
   wire [GFL_PAYLOAD_W-1:0] track_data = {track_extra_q, track};
   wire [SEQ_W-1:0] first_read = rs_expected - in_flight;
-  wire [SEQ_W-1:0] buffered = {{(SEQ_W - 3) {1'b0}}, u_reseq.u_output.buffer_count_q};
+  wire [SEQ_W-1:0] buffered = {{(SEQ_W - 3) {1'b0}}, u_reseq.u_release.buffer_count_q};
   wire [GFL_WIN_IDX_W-1:0] track_index = track[GFL_WIN_IDX_W-1:0];
 
   genvar bank;
@@ -280,29 +280,47 @@ module gfl_reseq_formal (
     end
   endgenerate
 
+  // Flits of the two output slices, put back together
+  wire [GFL_PAYLOAD_W-1:0] rd_flit0_s1 = {
+    u_reseq.g_slice[1].u_slice.rd_flit0_s1, u_reseq.g_slice[0].u_slice.rd_flit0_s1
+  };
+  wire [GFL_PAYLOAD_W-1:0] rd_flit1_s1 = {
+    u_reseq.g_slice[1].u_slice.rd_flit1_s1, u_reseq.g_slice[0].u_slice.rd_flit1_s1
+  };
+  wire [GFL_PAYLOAD_W-1:0] buffer_entry[0:3];
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < 4; entry = entry + 1) begin : g_entry
+      assign buffer_entry[entry] = {
+        u_reseq.g_slice[1].u_slice.buffer_q[entry], u_reseq.g_slice[0].u_slice.buffer_q[entry]
+      };
+    end
+  endgenerate
+
   integer position;
   always @(posedge clk) begin
     if (started_q && rst_n) begin
-      if (u_reseq.u_output.rd_valid_s1 != 2'b00) begin
-        assert (u_reseq.u_output.rd_bank_s1 == first_read[GFL_BANK_W-1:0]);
+      if (u_reseq.u_release.rd_valid_s1 != 2'b00) begin
+        assert (u_reseq.rd_bank_s1 == first_read[GFL_BANK_W-1:0]);
       end
-      if (u_reseq.u_output.rd_valid_s1[0] && held_q[track] && track == first_read) begin
-        assert (u_reseq.u_output.rd_flit0_s1 == track_data);
+      if (u_reseq.u_release.rd_valid_s1[0] && held_q[track] && track == first_read) begin
+        assert (rd_flit0_s1 == track_data);
       end
-      if (u_reseq.u_output.rd_valid_s1[1] && held_q[track] && track == first_read + 1'b1) begin
-        assert (u_reseq.u_output.rd_flit1_s1 == track_data);
+      if (u_reseq.u_release.rd_valid_s1[1] && held_q[track] && track == first_read + 1'b1) begin
+        assert (rd_flit1_s1 == track_data);
       end
       for (position = 0; position < 4; position = position + 1) begin
         if (position < buffered && held_q[track] &&
-            track == u_reseq.u_output.out_next_q + position[SEQ_W-1:0]) begin
-          assert (u_reseq.u_output.buffer_q[u_reseq.u_output.buffer_head_q + position[1:0]] == track_data);
+            track == u_reseq.u_release.out_next_q + position[SEQ_W-1:0]) begin
+          assert (buffer_entry[u_reseq.u_release.buffer_head_q + position[1:0]] == track_data);
         end
       end
       if (beat_live && held_q[track] && track == next_q) begin
-        assert (u_reseq.u_output.out_data_q[0+:GFL_PAYLOAD_W] == track_data);
+        assert (m_axis_tdata[0+:GFL_PAYLOAD_W] == track_data);
       end
-      if (beat_live && u_reseq.u_output.out_user_q[1] && held_q[track] && track == next1) begin
-        assert (u_reseq.u_output.out_data_q[GFL_PAYLOAD_W+:GFL_PAYLOAD_W] == track_data);
+      if (beat_live && u_reseq.u_release.out_user_q[1] && held_q[track] && track == next1) begin
+        assert (m_axis_tdata[GFL_PAYLOAD_W+:GFL_PAYLOAD_W] == track_data);
       end
     end
   end

@@ -24,6 +24,10 @@ module gfl_reseq (
   `include "gfl_defs.vh"
 
   localparam integer PORTS = 2;
+  localparam integer BUFFER_PTR_W = 2;
+  localparam integer COUNT_W = 3;
+  localparam integer SLICES = 2;
+  localparam integer SLICE_W = GFL_PAYLOAD_W / SLICES;
 
   input wire clk;
   input wire rst_n;
@@ -96,8 +100,15 @@ module gfl_reseq (
     end
   endgenerate
 
-  // OUTPUT
-  gfl_reseq_output u_output (
+  // RELEASE CONTROL
+  wire [GFL_BANK_W-1:0] rd_bank_s1;
+  wire [BUFFER_PTR_W-1:0] buffer_head;
+  wire [COUNT_W-1:0] buffer_count;
+  wire [COUNT_W-1:0] from_read;
+  wire [COUNT_W-1:0] push_count;
+  wire load;
+
+  gfl_reseq_release u_release (
       .clk             (clk),
       .rst_n           (rst_n),
       .lc_flush        (lc_flush),
@@ -106,14 +117,54 @@ module gfl_reseq (
       .lc_link_up      (lc_link_up),
       .rd_take         (rd_take),
       .rd_bank         (rs_expected[GFL_BANK_W-1:0]),
-      .bank_rdata      (bank_rdata),
       .rd_room         (rd_room),
+      .rd_bank_s1      (rd_bank_s1),
+      .buffer_head     (buffer_head),
+      .buffer_count    (buffer_count),
+      .from_read       (from_read),
+      .push_count      (push_count),
+      .load            (load),
       .m_axis_tvalid   (m_axis_tvalid),
       .m_axis_tready   (m_axis_tready),
-      .m_axis_tdata    (m_axis_tdata),
       .m_axis_tuser    (m_axis_tuser),
       .delivered_ack   (rs_delivered_ack),
       .ev_rx_flits     (rs_ev_rx_flits)
   );
+
+  // OUTPUT SLICES
+  // The buffer and beat data path is cut into payload slices under one
+  // control, so each slice is small enough for a layout run of its own.
+  genvar slice;
+  genvar slot;
+  generate
+    for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice
+      wire [GFL_BANKS*SLICE_W-1:0] slice_rdata;
+      wire [GFL_SLOTS*SLICE_W-1:0] slice_beat;
+
+      for (bank = 0; bank < GFL_BANKS; bank = bank + 1) begin : g_bank_bits
+        assign slice_rdata[bank*SLICE_W+:SLICE_W] =
+            bank_rdata[bank*GFL_PAYLOAD_W+slice*SLICE_W+:SLICE_W];
+      end
+
+      for (slot = 0; slot < GFL_SLOTS; slot = slot + 1) begin : g_slot_bits
+        assign m_axis_tdata[slot*GFL_PAYLOAD_W+slice*SLICE_W+:SLICE_W] =
+            slice_beat[slot*SLICE_W+:SLICE_W];
+      end
+
+      gfl_reseq_slice #(
+          .WIDTH(SLICE_W)
+      ) u_slice (
+          .clk         (clk),
+          .rd_bank_s1  (rd_bank_s1),
+          .buffer_head (buffer_head),
+          .buffer_count(buffer_count),
+          .from_read   (from_read),
+          .push_count  (push_count),
+          .load        (load),
+          .bank_rdata  (slice_rdata),
+          .beat_data   (slice_beat)
+      );
+    end
+  endgenerate
 
 endmodule

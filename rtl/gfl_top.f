@@ -31,6 +31,7 @@ rtl/gfl_rx_health.v
 rtl/gfl_rx_extract.v
 rtl/gfl_reseq_window.v
 rtl/gfl_reseq_bank.v
-rtl/gfl_reseq_output.v
+rtl/gfl_reseq_release.v
+rtl/gfl_reseq_slice.v
 rtl/gfl_reseq.v
 rtl/gfl_top.v

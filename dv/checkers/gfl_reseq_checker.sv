@@ -208,10 +208,10 @@ module gfl_reseq_checker (
 
 endmodule
 
-// The buffer counts are held in the output block
+// The buffer counts are held in the release control
 bind gfl_reseq gfl_reseq_checker u_chk (
-    .buffer_count_q(u_output.buffer_count_q),
-    .committed(u_output.committed),
-    .load_count(u_output.load_count),
+    .buffer_count_q(u_release.buffer_count_q),
+    .committed(u_release.committed),
+    .load_count(u_release.load_count),
     .*
 );

@@ -1,5 +1,5 @@
-// Resequencer read stage, output buffer and client beat
-module gfl_reseq_output (
+// Resequencer release control: read stage, output buffer count and client beat
+module gfl_reseq_release (
     clk,
     rst_n,
     lc_flush,
@@ -8,11 +8,15 @@ module gfl_reseq_output (
     lc_link_up,
     rd_take,
     rd_bank,
-    bank_rdata,
     rd_room,
+    rd_bank_s1,
+    buffer_head,
+    buffer_count,
+    from_read,
+    push_count,
+    load,
     m_axis_tvalid,
     m_axis_tready,
-    m_axis_tdata,
     m_axis_tuser,
     delivered_ack,
     ev_rx_flits
@@ -21,15 +25,12 @@ module gfl_reseq_output (
   `include "gfl_defs.vh"
 
   localparam integer PORTS = 2;
-  localparam integer BUFFER_DEPTH = 4;  // flits between the RAM and the client beat
   localparam integer BUFFER_PTR_W = 2;
-  localparam integer COUNT_W = 3;  // holds 0 to BUFFER_DEPTH
+  localparam integer COUNT_W = 3;  // holds 0 to the buffer depth of 4
   localparam [GFL_SEQ_W-1:0] SEQ_ONE = 1;
-  localparam [GFL_BANK_W-1:0] BANK_ONE = 1;
-  localparam [BUFFER_PTR_W-1:0] PTR_ONE = 1;
   localparam [COUNT_W-1:0] COUNT_ONE = 1;
   localparam [COUNT_W-1:0] COUNT_TWO = 2;
-  localparam [COUNT_W-1:0] COUNT_FULL = 3'd4;  // BUFFER_DEPTH flits
+  localparam [COUNT_W-1:0] COUNT_FULL = 3'd4;
   localparam [GFL_EVENT_COUNT_W-1:0] EVENT_ONE = 1;
   localparam [GFL_EVENT_COUNT_W-1:0] EVENT_TWO = 2;
 
@@ -41,19 +42,26 @@ module gfl_reseq_output (
   input wire lc_link_up;
   input wire [PORTS-1:0] rd_take;
   input wire [GFL_BANK_W-1:0] rd_bank;  // bank of the first read
-  input wire [GFL_BANKS*GFL_PAYLOAD_W-1:0] bank_rdata;
   output wire [PORTS-1:0] rd_room;  // bit k: room for k+1 more flits
+  output wire [GFL_BANK_W-1:0] rd_bank_s1;
+  output wire [BUFFER_PTR_W-1:0] buffer_head;
+  output wire [COUNT_W-1:0] buffer_count;
+  output wire [COUNT_W-1:0] from_read;  // beat flits taken straight from the reads
+  output wire [COUNT_W-1:0] push_count;
+  output wire load;
   output wire m_axis_tvalid;
   input wire m_axis_tready;
-  output wire [GFL_CLIENT_W-1:0] m_axis_tdata;
   output wire [GFL_SLOTS-1:0] m_axis_tuser;
   output wire [GFL_SEQ_W-1:0] delivered_ack;
   output wire [GFL_EVENT_COUNT_W-1:0] ev_rx_flits;
 
-  // BUFFER ROOM
-  reg [COUNT_W-1:0] buffer_count_q;
+  // STATE
   reg [PORTS-1:0] rd_valid_s1;
+  reg [GFL_BANK_W-1:0] rd_bank_q;
+  reg [BUFFER_PTR_W-1:0] buffer_head_q;
+  reg [COUNT_W-1:0] buffer_count_q;
 
+  // BUFFER ROOM
   wire [COUNT_W-1:0] rd_in_flight = {{(COUNT_W - 1) {1'b0}}, rd_valid_s1[0]} +
       {{(COUNT_W - 1) {1'b0}}, rd_valid_s1[1]};
   wire [COUNT_W-1:0] committed = buffer_count_q + rd_in_flight;
@@ -61,38 +69,20 @@ module gfl_reseq_output (
   assign rd_room = {committed < COUNT_FULL - COUNT_ONE, committed < COUNT_FULL};
 
   // READ STAGE
-  reg  [GFL_BANK_W-1:0] rd_bank_s1;
-  wire [GFL_BANK_W-1:0] rd_bank1_s1 = rd_bank_s1 + BANK_ONE;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_valid_s1 <= {PORTS{1'b0}};
-      rd_bank_s1  <= {GFL_BANK_W{1'b0}};
+      rd_bank_q   <= {GFL_BANK_W{1'b0}};
     end else begin
       rd_valid_s1 <= lc_flush ? {PORTS{1'b0}} : rd_take;
-      rd_bank_s1  <= rd_bank;
+      rd_bank_q   <= rd_bank;
     end
   end
-
-  wire [GFL_PAYLOAD_W-1:0] bank_flit[0:GFL_BANKS-1];
-
-  genvar bank;
-  generate
-    for (bank = 0; bank < GFL_BANKS; bank = bank + 1) begin : g_bank
-      assign bank_flit[bank] = bank_rdata[bank*GFL_PAYLOAD_W+:GFL_PAYLOAD_W];
-    end
-  endgenerate
-
-  wire [GFL_PAYLOAD_W-1:0] rd_flit0_s1 = bank_flit[rd_bank_s1];
-  wire [GFL_PAYLOAD_W-1:0] rd_flit1_s1 = bank_flit[rd_bank1_s1];
 
   // OUTPUT BUFFER AND CLIENT BEAT
   // The buffer and the flits arriving from the RAM form one queue in number
   // order, and the client beat takes up to two flits from its head.
-  reg [GFL_PAYLOAD_W-1:0] buffer_q[0:BUFFER_DEPTH-1];
-  reg [BUFFER_PTR_W-1:0] buffer_head_q;
   reg out_valid_q;
-  reg [GFL_CLIENT_W-1:0] out_data_q;
   reg [GFL_SLOTS-1:0] out_user_q;
   reg [GFL_SEQ_W-1:0] out_last_q;  // highest number in the beat
   reg out_stale_q;  // beat held across a flush
@@ -107,29 +97,10 @@ module gfl_reseq_output (
 
   wire [COUNT_W-1:0] load_count = !out_load_ok ? {COUNT_W{1'b0}} :
       (committed >= COUNT_TWO) ? COUNT_TWO : committed;
-  wire [COUNT_W-1:0] from_read = (load_count > buffer_count_q) ? load_count - buffer_count_q :
-      {COUNT_W{1'b0}};
+  assign from_read = (load_count > buffer_count_q) ? load_count - buffer_count_q : {COUNT_W{1'b0}};
   wire [COUNT_W-1:0] pop_count = load_count - from_read;
-  wire [COUNT_W-1:0] push_count = rd_in_flight - from_read;
-
-  wire [BUFFER_PTR_W-1:0] head_next = buffer_head_q + PTR_ONE;
-  wire [BUFFER_PTR_W-1:0] tail = buffer_head_q + buffer_count_q[BUFFER_PTR_W-1:0];
-  wire [BUFFER_PTR_W-1:0] tail_next = tail + PTR_ONE;
-
-  wire [GFL_PAYLOAD_W-1:0] slot0 = (buffer_count_q != {COUNT_W{1'b0}}) ?
-      buffer_q[buffer_head_q] : rd_flit0_s1;
-  wire [GFL_PAYLOAD_W-1:0] slot1 = (buffer_count_q >= COUNT_TWO) ? buffer_q[head_next] :
-      ((buffer_count_q == COUNT_ONE) ? rd_flit0_s1 : rd_flit1_s1);
-  wire [GFL_PAYLOAD_W-1:0] push0 = (from_read == {COUNT_W{1'b0}}) ? rd_flit0_s1 : rd_flit1_s1;
-
-  always @(posedge clk) begin
-    if (push_count != {COUNT_W{1'b0}}) begin
-      buffer_q[tail] <= push0;
-    end
-    if (push_count == COUNT_TWO) begin
-      buffer_q[tail_next] <= rd_flit1_s1;
-    end
-  end
+  assign push_count = rd_in_flight - from_read;
+  assign load = (load_count != {COUNT_W{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -160,18 +131,12 @@ module gfl_reseq_output (
       out_valid_q <= out_valid_q && !m_axis_tready;
       out_stale_q <= 1'b1;
     end else if (out_free) begin
-      out_valid_q <= (load_count != {COUNT_W{1'b0}});
-      if (load_count != {COUNT_W{1'b0}}) begin
+      out_valid_q <= load;
+      if (load) begin
         out_user_q  <= (load_count == COUNT_TWO) ? 2'b11 : 2'b01;
         out_last_q  <= out_next_q + {{(GFL_SEQ_W - COUNT_W) {1'b0}}, load_count} - SEQ_ONE;
         out_stale_q <= 1'b0;
       end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (load_count != {COUNT_W{1'b0}}) begin
-      out_data_q <= {slot1, slot0};
     end
   end
 
@@ -195,10 +160,12 @@ module gfl_reseq_output (
   end
 
   // OUTPUTS
+  assign rd_bank_s1 = rd_bank_q;
+  assign buffer_head = buffer_head_q;
+  assign buffer_count = buffer_count_q;
   assign m_axis_tvalid = out_valid_q;
-  assign m_axis_tdata  = out_data_q;
-  assign m_axis_tuser  = out_user_q;
+  assign m_axis_tuser = out_user_q;
   assign delivered_ack = delivered_ack_q;
-  assign ev_rx_flits   = ev_rx_flits_q;
+  assign ev_rx_flits = ev_rx_flits_q;
 
 endmodule
