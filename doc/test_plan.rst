@@ -1504,7 +1504,7 @@ also printed for each unit, which the report forms from these files:
    * - gfl_spray
      - gfl_spray.v, ``gfl_spray_*.v``
    * - gfl_replay
-     - gfl_replay.v, gfl_replay_nak.v
+     - gfl_replay.v, ``gfl_replay_*.v``
    * - gfl_fec_enc
      - gfl_fec_enc.v
    * - gfl_align

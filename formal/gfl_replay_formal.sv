@@ -229,8 +229,8 @@ module gfl_replay_formal (
   reg [SEQ_W-1:0] cand_next_q;
   reg cand_held_q;
   always @(posedge clk) begin
-    cand_issue_q <= rst_n && !lc_flush && u_replay.cand_issue;
-    cand_skip_q  <= rst_n && !lc_flush && u_replay.cand_done && !u_replay.cand_issue;
+    cand_issue_q <= rst_n && !lc_flush && u_replay.u_ctrl.cand_issue;
+    cand_skip_q  <= rst_n && !lc_flush && u_replay.cand_done && !u_replay.u_ctrl.cand_issue;
     cand_wait_q  <= rst_n && !lc_flush && u_replay.cand_valid && !u_replay.cand_done;
     cand_seq_q   <= u_replay.cand_seq;
     cand_next_q  <= sp_next_seq;
@@ -252,9 +252,9 @@ module gfl_replay_formal (
   localparam integer OUT_DEPTH = 4;
 
   wire [SEQ_W-1:0] outstanding = stored_q - rb_oldest;
-  wire [GFL_FLIT_W-1:0] landing = u_replay.land_flit;
-  wire [2:0] out_full = u_replay.out_full_q;
-  wire [1:0] out_head = u_replay.out_head_q;
+  wire [GFL_FLIT_W-1:0] landing = u_replay.u_output.land_flit;
+  wire [2:0] out_full = u_replay.u_output.out_full_q;
+  wire [1:0] out_head = u_replay.u_output.out_head_q;
 
   function automatic flit_ok(input [GFL_FLIT_W-1:0] flit, input [SEQ_W-1:0] number);
     flit_ok = flit[0+:SEQ_W] == number && (number != track || track_seen_q) &&
@@ -282,22 +282,22 @@ module gfl_replay_formal (
         end
       end
 
-      if (u_replay.read_valid_q) assert (flit_ok(landing, u_replay.read_seq_q));
+      if (u_replay.u_output.read_valid_q) assert (flit_ok(landing, u_replay.u_output.read_seq_q));
 
       assert (out_full <= OUT_DEPTH);
-      assert (u_replay.out_count_q <= OUT_DEPTH);
-      assert ({1'b0, u_replay.out_count_q} == {1'b0, out_full} + {3'b000, u_replay.read_valid_q});
-      assert (u_replay.out_tail_q == out_head + out_full[1:0]);
-      assert (u_replay.out_second_q == out_head + {1'b0, u_replay.copy_q});
-      assert (!u_replay.copy_q || out_full != 3'd0);
-      assert (u_replay.offer_q[0] == (out_full != 3'd0));
-      assert (u_replay.offer_q[1] == (out_full > 3'd1 || (out_full == 3'd1 && !u_replay.copy_q)));
+      assert (u_replay.u_output.out_count_q <= OUT_DEPTH);
+      assert ({1'b0, u_replay.u_output.out_count_q} == {1'b0, out_full} + {3'b000, u_replay.u_output.read_valid_q});
+      assert (u_replay.u_output.out_tail_q == out_head + out_full[1:0]);
+      assert (u_replay.u_output.out_second_q == out_head + {1'b0, u_replay.u_output.copy_q});
+      assert (!u_replay.u_output.copy_q || out_full != 3'd0);
+      assert (u_replay.u_output.offer_q[0] == (out_full != 3'd0));
+      assert (u_replay.u_output.offer_q[1] == (out_full > 3'd1 || (out_full == 3'd1 && !u_replay.u_output.copy_q)));
       for (entry = 0; entry < OUT_DEPTH; entry = entry + 1) begin
         position = entry[1:0] - out_head;
         if ({1'b0, position} < out_full) begin
           assert (flit_ok(
-              u_replay.out_flit_q[entry*GFL_FLIT_W+:GFL_FLIT_W],
-              u_replay.out_seq_q[entry*SEQ_W+:SEQ_W]
+              u_replay.u_output.out_flit_q[entry*GFL_FLIT_W+:GFL_FLIT_W],
+              u_replay.u_output.out_seq_q[entry*SEQ_W+:SEQ_W]
           ));
         end
       end
@@ -313,7 +313,7 @@ module gfl_replay_formal (
         localparam integer SLOT = word * GFL_BANKS + bank;
         always @(posedge clk) begin
           if (started_q && rst_n && slot_valid_q[SLOT]) begin
-            assert (flit_ok(u_replay.g_bank[bank].u_ram.mem[word], slot_seq_q[SLOT]));
+            assert (flit_ok(u_replay.g_bank[bank].u_bank.u_ram.mem[word], slot_seq_q[SLOT]));
           end
         end
       end

@@ -12,6 +12,9 @@ rtl/gfl_spray_ctrl.v
 rtl/gfl_spray_lane.v
 rtl/gfl_spray.v
 rtl/gfl_replay_nak.v
+rtl/gfl_replay_ctrl.v
+rtl/gfl_replay_bank.v
+rtl/gfl_replay_output.v
 rtl/gfl_replay.v
 rtl/gfl_fec_enc.v
 rtl/gfl_align.v

@@ -10,7 +10,7 @@ SYN_UNITS ?= gfl_rx_extract gfl_spray gfl_rs_dec gfl_replay gfl_fec_enc gfl_rese
 SYN_SUB_UNITS := gfl_rs_syndrome gfl_rs_ribm gfl_rs_roots gfl_rs_forney \
 	gfl_spray_ingress gfl_spray_dispatch gfl_spray_lane gfl_spray_ctrl \
 	gfl_rx_lane gfl_rx_merge gfl_rx_check gfl_rx_loss gfl_rx_nak gfl_rx_thermo gfl_rx_health \
-	gfl_replay_nak \
+	gfl_replay_nak gfl_replay_ctrl gfl_replay_bank gfl_replay_output \
 	gfl_reseq_bank gfl_reseq_window gfl_reseq_release gfl_reseq_slice
 SYN_ALL_UNITS := $(sort $(SYN_UNITS) $(SYN_SUB_UNITS))
 SYN_JOBS ?= 2

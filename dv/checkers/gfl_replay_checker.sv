@@ -355,4 +355,21 @@ module gfl_replay_checker (
 
 endmodule
 
-bind gfl_replay gfl_replay_checker u_chk (.*);
+// The retirement, timeout and holdoff state is held in the control block and
+// the landing read in the output queue
+bind gfl_replay gfl_replay_checker u_chk (
+    .oldest_d(u_ctrl.oldest_d),
+    .timeout_issue(u_ctrl.timeout_issue),
+    .cand_issue(u_ctrl.cand_issue),
+    .timeout(u_ctrl.timeout),
+    .timeout_want(u_ctrl.timeout_want),
+    .timeout_req_q(u_ctrl.timeout_req_q),
+    .cand_held(u_ctrl.cand_held),
+    .hold_now_q(u_ctrl.hold_now_q),
+    .hold_last_q(u_ctrl.hold_last_q),
+    .hold_clear(u_ctrl.hold_clear),
+    .read_valid_q(u_output.read_valid_q),
+    .land_flit(u_output.land_flit),
+    .copy_q(u_output.copy_q),
+    .*
+);

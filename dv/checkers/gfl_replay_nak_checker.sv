@@ -294,4 +294,7 @@ module gfl_replay_cand_checker (
 
 endmodule
 
-bind gfl_replay gfl_replay_cand_checker u_cand_chk (.*);
+bind gfl_replay gfl_replay_cand_checker u_cand_chk (
+    .cand_issue(u_ctrl.cand_issue),
+    .*
+);
