@@ -43,7 +43,8 @@ Units
      - sequence numbers, window, CRC, weighted deficit dispatch, lane queues,
        slot stages, control flits
    * - Replay buffer
-     - gfl_replay, gfl_replay_nak
+     - gfl_replay, gfl_replay_ctrl, gfl_replay_nak, gfl_replay_bank,
+       gfl_replay_output
      - 1
      - flit store, ack retirement, NAK record queue and scan, selective replay,
        holdoff vectors, ack timeout
@@ -65,7 +66,8 @@ Units
      - flit assembly, merge, CRC check, classification, lane marks, loss
        detection, NAK requests, lane health
    * - Resequencer
-     - gfl_reseq
+     - gfl_reseq, gfl_reseq_window, gfl_reseq_bank, gfl_reseq_release,
+       gfl_reseq_slice
      - 1
      - flit store by sequence number, duplicate drop, window checks, in-order
        release, delivered ack
@@ -77,6 +79,17 @@ Units
      - gfl_link_ctrl
      - 1
      - link state, INIT handshake, epochs, flush, INIT and STATUS scheduling
+
+The replay buffer and the resequencer are built from sub-blocks, and their top
+modules hold only the wiring between them. Each keeps every RAM bank in a bank
+block with its address, write data and enable selection (gfl_replay_bank,
+gfl_reseq_bank, four instances each). The replay blocks are described under
+Replay pipeline. gfl_reseq_window holds E, the occupancy bitmap, the write
+check and the release reads. gfl_reseq_release holds the read stage, the
+output buffer counts and the client beat control, and drives two
+gfl_reseq_slice blocks, which each carry half of the payload bits through the
+read mux, the output buffer and the client beat register. Each block is sized
+for a layout run of its own (syn/README.rst, Sub-blocks).
 
 Shared pieces sit in their own files: the RAM wrappers gfl_ram_1rw and
 gfl_ram_1r1w, the reset synchronizer gfl_reset_sync, the CRC-32 tree
@@ -438,11 +451,12 @@ so the burst pass of top_latency measures that case separately.
 Replay pipeline
 ~~~~~~~~~~~~~~~
 
-gfl_replay keeps the flit store, the acks, the holdoff vectors, the ack
-timeout and the read and output stages. gfl_replay_nak holds the NAK record
-queue, the load mask and the scan, and hands one candidate number per cycle to
-the issue stage. A NAK taken in cycle 0 is offered as a replay in cycle 5,
-and every number read is offered twice:
+gfl_replay_ctrl keeps the acks, the holdoff vectors, the ack timeout and the
+issue stage, the four gfl_replay_bank blocks the flit store, and
+gfl_replay_output the read and output stages. gfl_replay_nak holds the NAK
+record queue, the load mask and the scan, and hands one candidate number per
+cycle to the issue stage. A NAK taken in cycle 0 is offered as a replay in
+cycle 5, and every number read is offered twice:
 
 .. list-table::
    :header-rows: 1

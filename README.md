@@ -169,8 +169,10 @@ gfl_rx_extract are timed without the register to register and port to port
 searches, because those searches did not finish on them in 20 minutes
 (SYN_STA_UNFILTERED in syn/synth.mk). The gfl_rs_dec row includes the
 asynchronous reset of the syndrome register, which adds 227 cells to the whole
-decoder. gfl_replay, gfl_reseq, gfl_fec_enc and gfl_align have the same
-figures as before, because their RTL has not changed.
+decoder. gfl_fec_enc and gfl_align have the same figures as before, because
+their RTL has not changed. gfl_replay and gfl_reseq were later split into
+sub-blocks without a change of logic and have not been synthesized whole
+since.
 
 Every unit meets the clock. The sprayer is the tightest unit at 811.8 ps. Its
 worst path crosses 29 cells from the offered replay flit (rb_rp_flit) to the
@@ -289,14 +291,14 @@ time left once the smaller runs had freed the memory they need. A run of
 average of 20 to 25.
 
 gfl_spray, gfl_rx_extract, gfl_replay, gfl_reseq and gfl_rs_dec whole are not
-laid out on this machine. The sprayer, the extractor and the replay buffer
-now have synthesis and layout targets for their sub-blocks (syn/README.rst,
-Sub-blocks), with 1,459 to 114,456 cells each, and gfl_rx_health is the
-only one laid out so far. gfl_spray_ingress is too large to route here and
-needs a further split. gfl_replay without gfl_replay_nak and gfl_reseq each
-hold 16 RAM macros around 66,000 and 76,645 cells, and would need a
-hand-placed macro floorplan and either a split around the banks or more
-router memory than this machine has. The detailed router held 5.5 GB for
+laid out on this machine. The sprayer, the extractor, the replay buffer and
+the resequencer now have synthesis and layout targets for their sub-blocks
+(syn/README.rst, Sub-blocks), with 332 to 114,456 cells each, and
+gfl_rx_health is the only one laid out so far. gfl_spray_ingress is too large
+to route here and needs a further split. The replay buffer and the resequencer
+keep each RAM bank in a sub-block of its own with four fakeram7_256x256
+macros, so no run places more than four macros, and their other sub-blocks
+hold no macro. The detailed router held 5.5 GB for
 the 11,715 cells of gfl_rs_syndrome, 9.4 GB for gfl_rs_ribm and 13.1 GB for
 gfl_fec_enc.
 
@@ -373,7 +375,7 @@ checked which delays those arcs get at BC.
 - Each schema row's test is the candidate that killed it in the least CPU time in one timing run on seed 1 (doc/test_plan.rst, Choice of tests). The candidates were the row's own tests, the 14 top-level tests with the lowest CPU time and five to eight tests of its unit, not the whole suite. The 19 rows killed within 4 s were run on only 9 to 11 of their candidates, the timings are single runs on a machine loaded far beyond its cores, and the FEC units' rows keep their unit tests without a comparison. The schema build is most of the time of make mutants (1,424 of 1,558 s), so the test choice saves CPU time but little wall time.
 - M38 (an OR in place of the AND in gfl_rx_check's pass_second) is killed on seed 1 only. top_status_order fails on it at cycle 43,756 on seed 1 and passes on seed 2, and the only other candidate that fails on it, top_rogue_window_error, also passes on seed 2. CI runs seed 1, so make mutants counts the row as killed, but none of its 21 candidate tests kills it on both seeds.
 - gfl_top at eight lanes is synthesized from unit netlists (`make synth-full`), so nothing is optimized across unit boundaries, and it is timed before placement only.
-- Layout: gfl_link_ctrl, gfl_rs_roots, gfl_rs_syndrome, gfl_regs, gfl_rx_health and gfl_align are routed and pass under the present SDC, with recovery and removal checked. gfl_rs_ribm passed only under the earlier SDC, which cut rst_n. gfl_fec_enc (two attempts, best 9,933 violations after one detailed routing pass) is a listed miss, and gfl_regs routes on its third attempt. gfl_rs_forney, the units above 40,000 cells and all sub-blocks of the sprayer, the extractor and the replay buffer except gfl_rx_health are not laid out (see Layout). `make gls-gfl_rx_health` passes on its routed netlist of the release RTL, on the RTL and the netlist (605 cycles each, seed 1). gfl_regs was laid out on the RTL before the last changes of the third release (gfl_regs_events split out of gfl_regs, the corrected-symbol count narrowed to four bits), and has not been laid out again on it.
+- Layout: gfl_link_ctrl, gfl_rs_roots, gfl_rs_syndrome, gfl_regs, gfl_rx_health and gfl_align are routed and pass under the present SDC, with recovery and removal checked. gfl_rs_ribm passed only under the earlier SDC, which cut rst_n. gfl_fec_enc (two attempts, best 9,933 violations after one detailed routing pass) is a listed miss, and gfl_regs routes on its third attempt. gfl_rs_forney, the units above 40,000 cells and all sub-blocks of the sprayer, the extractor, the replay buffer and the resequencer except gfl_rx_health are not laid out (see Layout). gfl_replay_output (36,200 cells at synthesis) is slightly above the 35,000 cells we aim for in a layout run here. `make gls-gfl_rx_health` passes on its routed netlist of the release RTL, on the RTL and the netlist (605 cycles each, seed 1). gfl_regs was laid out on the RTL before the last changes of the third release (gfl_regs_events split out of gfl_regs, the corrected-symbol count narrowed to four bits), and has not been laid out again on it.
 - `make gls-top` has run with five units as gates (gfl_link_ctrl, gfl_regs, gfl_align, gfl_rs_syndrome and gfl_rs_roots). gfl_spray, gfl_rx_extract, gfl_replay, gfl_reseq, gfl_fec_enc, gfl_rs_ribm and gfl_rs_forney have not yet run as gates in it, because their libraries were not built in time, although the target swaps them by default. tb_top fixes eight lanes, so a run at fewer lanes would need a lane parameter in tb_top. The unit wrappers pass inputs to the gates 1 fs late, which orders the library calls after the RTL flops of the same edge and is not a timing check. The two flop cell models are our own (syn/models/asap7_flops.v), because the platform's UDP flops race the RTL in Verilator.
 - The PROTOCOL cause is raised in top_irq_errors by a test hook that adds a valid codeword onto the one carrying a chosen flit, so the far RX takes a well-formed replay 1536 numbers ahead of E, or the same flit with an ack past its N-1. The lane model has no hook of its own for this.
 - top_irq_w1c_meet sees a W1C write meet its event only through irq, with one cause enabled and writes every two cycles. A write that clears the last enabled lane bit while a lane event sets another is not arranged. The cover probe's meet_w1c point still treats IRQ_STATUS bit 2 as a W1C event bit of release 2.0.
