@@ -14,6 +14,9 @@ rtl/gfl_spray_ctrl.v
 rtl/gfl_spray_lane.v
 rtl/gfl_spray.v
 rtl/gfl_replay_nak.v
+rtl/gfl_replay_ctrl.v
+rtl/gfl_replay_bank.v
+rtl/gfl_replay_output.v
 rtl/gfl_replay.v
 rtl/gfl_fec_enc.v
 rtl/gfl_align.v
@@ -31,5 +34,9 @@ rtl/gfl_rx_loss.v
 rtl/gfl_rx_nak.v
 rtl/gfl_rx_health.v
 rtl/gfl_rx_extract.v
+rtl/gfl_reseq_window.v
+rtl/gfl_reseq_bank.v
+rtl/gfl_reseq_release.v
+rtl/gfl_reseq_slice.v
 rtl/gfl_reseq.v
 rtl/gfl_top.v

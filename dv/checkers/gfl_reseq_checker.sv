@@ -208,4 +208,10 @@ module gfl_reseq_checker (
 
 endmodule
 
-bind gfl_reseq gfl_reseq_checker u_chk (.*);
+// The buffer counts are held in the release control
+bind gfl_reseq gfl_reseq_checker u_chk (
+    .buffer_count_q(u_release.buffer_count_q),
+    .committed(u_release.committed),
+    .load_count(u_release.load_count),
+    .*
+);

@@ -169,8 +169,10 @@ gfl_rx_extract are timed without the register to register and port to port
 searches, because those searches did not finish on them in 20 minutes
 (SYN_STA_UNFILTERED in syn/synth.mk). The gfl_rs_dec row includes the
 asynchronous reset of the syndrome register, which adds 227 cells to the whole
-decoder. gfl_replay, gfl_reseq, gfl_fec_enc and gfl_align have the same
-figures as before, because their RTL has not changed.
+decoder. gfl_fec_enc and gfl_align have the same figures as before, because
+their RTL has not changed. gfl_replay and gfl_reseq were later split into
+sub-blocks without a change of logic and have not been synthesized whole
+since.
 
 Every unit meets the clock. The sprayer is the tightest unit at 811.8 ps. Its
 worst path crosses 29 cells from the offered replay flit (rb_rp_flit) to the
@@ -289,17 +291,14 @@ time left once the smaller runs had freed the memory they need. A run of
 average of 20 to 25.
 
 gfl_spray, gfl_rx_extract, gfl_replay, gfl_reseq and gfl_rs_dec whole are not
-laid out on this machine. The sprayer, the extractor and the replay buffer
-now have synthesis and layout targets for their sub-blocks (syn/README.rst,
-Sub-blocks), with 1,459 to 116,334 cells each, and gfl_rx_health is the
-only one laid out so far. The new-flit buffer of gfl_spray_ingress is split
-into four identical gfl_spray_newbuf slices of 24,178 cells. The rest of the
-ingress (24,379 cells) can only be laid out apart from its slices once the
-layout flow keeps them as black boxes, so make pnr-gfl_spray_ingress is still
-too large to route here. gfl_replay without gfl_replay_nak and gfl_reseq each
-hold 16 RAM macros around 66,000 and 76,645 cells, and would need a
-hand-placed macro floorplan and either a split around the banks or more
-router memory than this machine has. The detailed router held 5.5 GB for
+laid out on this machine. The sprayer, the extractor, the replay buffer and
+the resequencer now have synthesis and layout targets for their sub-blocks
+(syn/README.rst, Sub-blocks), with 332 to 114,456 cells each, and
+gfl_rx_health is the only one laid out so far. gfl_spray_ingress is too large
+to route here and needs a further split. The replay buffer and the resequencer
+keep each RAM bank in a sub-block of its own with four fakeram7_256x256
+macros, so no run places more than four macros, and their other sub-blocks
+hold no macro. The detailed router held 5.5 GB for
 the 11,715 cells of gfl_rs_syndrome, 9.4 GB for gfl_rs_ribm and 13.1 GB for
 gfl_fec_enc.
 
@@ -361,7 +360,7 @@ checked which delays those arcs get at BC.
 
 ## Known issues
 
-- Some ports still have bare widths instead of named ones: the two-bit event pairs of gfl_reseq (rs_ev_rx_flits, rs_ev_dup, rs_ev_seq_err) and sp_ev_tx_flits of gfl_spray_ingress, the two-flit pairs between the sprayer, the replay buffer, the extractor and the resequencer (sp_rb_wr_valid, rb_rp_valid, sp_rb_rp_ready, new_pop, ex_peer_ack_valid, ex_peer_ack_strict, ex_rs_wr_valid and s1_valid of gfl_rx_merge), the error length of gfl_rs_ribm and gfl_rs_roots (err_len, verdict_count), and the ports of the bound checkers other than gfl_regs_checker and gfl_rx_health_checker. gfl_rx_health keeps local width names, now set from the shared ones.
+- Some ports still have bare widths instead of named ones: sp_ev_tx_flits of gfl_spray_ingress, the two-flit pairs between the sprayer, the replay buffer, the extractor and the resequencer (sp_rb_wr_valid, rb_rp_valid, sp_rb_rp_ready, new_pop, ex_peer_ack_valid, ex_peer_ack_strict, ex_rs_wr_valid and s1_valid of gfl_rx_merge), the error length of gfl_rs_ribm and gfl_rs_roots (err_len, verdict_count), and the ports of the bound checkers other than gfl_regs_checker and gfl_rx_health_checker. gfl_rx_health keeps local width names, now set from the shared ones.
 - CNT_NAK_DROP is checked against a bound, not an exact count, because the specification drops a NAK at a full record queue without bounding how often that happens. Under the error rates of top_random_errors and top_reinit_errors the bound allows 25 to 75 drops where the design makes a few, so there the counter gets little more than a range check (Test plan, Reference model).
 - The RX lane queues are two flits deep because the sprayer never sends two flits of one kind (DATA of one bank or NAK) in consecutive slots of a lane, and the RX merge pairs INIT flits (doc/architecture.rst, Slot alternation). That depth comes from a cycle model with random lane skews and kinds and a local search, not from a proof. top_one_bank_7lanes and top_one_bank_8lanes put replays of one bank on seven and eight lanes at 48 beats of skew and check at the ports that nothing but the spoiled flits is NAKed, replayed or lost. On seed 1, 568 (seven lanes) and 540 (eight lanes) of 768 chosen flits failed their CRC, each was replayed exactly twice, no other number was NAKed or replayed and every counter matched the model, but the ports cannot show the queue depth itself.
 - Goodput over the range was first measured with STATUS_PERIOD at a reset value of 1024 cycles, where STATUS took 1.4% of an NRZ lane. Every grid point passed (all-NRZ rows 98.28% to 98.94%), but top_range_worst_nrz6_2us gave 97.94% in its shorter window and missed. The reset value is now 4096 (doc/interface.rst, INIT and STATUS flits), the named range tests pass with 0.9% or more to spare, and make range was run again on the new reset value (all 72 points 99.27% to 100.28%). The named range tests gave the same figures in the .ci/run of Measured results as in those runs, and the other goodput tests program their own STATUS_PERIOD, so their figures did not change. A figure within about 0.7% of the line can still depend on the window (doc/test_plan.rst, Goodput over the range).
@@ -369,6 +368,7 @@ checked which delays those arcs get at BC.
 - The link model is searched to a depth of 20 rules, not exhaustively, and checks no liveness. The replay pipeline model leaves out the output queue, stale acks and the ack timer's count (doc/protocol_model.rst).
 - Mutants M13 (aligner), M32 (sprayer) and M26 (registers) survive their tests and are waived. M26 and M32 are proved equivalent by eqy on the present RTL (make mutants-eqy, not in CI). With JOBS=2 on a machine loaded by other builds, M26 took 174 s on the split register file (gfl_regs with gfl_regs_events) and M32 took 4,667 s in its last run, because its gfl_spray_ctrl now splits into 12,248 partitions after the INIT fill of empty slots. M13 is waived as equivalent by reasoning only.
 - M21 (a first NAK period one cycle longer after a flush) survived its first table test. The specification now places the start and end of the first NAK period after rst_n and after a re-initialization (doc/interface.rst, NAK flits), and top_nak_period_start, now the row's table test, checks them at B through NAK_PERIOD writes timed from those starts. make mutants kills the row there, on the RX NAK checker's a_nak_due_requested, and dv/mutants/known_survivors.tsv is empty. The other rows that survived their first table tests (M04, M24, M27, M31, M34) are now killed by their table tests alone, as doc/test_plan.rst (Mutants) lists. Mutants M06, M07, M20, M23 and M28 left the table because their lines were rewritten.
+- The sub-blocks of gfl_reseq and gfl_replay have been checked unevenly. The first split of gfl_reseq, with its read stage, output buffer and client beat in one block, passed make lint, make elab, the reseq_window and reseq_data proofs and eight top-level tests on seed 1 (top_goodput, top_traffic_pam4x8, top_random_errors, top_one_bank_8lanes, top_seq_wrap_replay, top_cover_init_reorder, top_rx_queue_stress, top_backpressure_long), with the goodput figures of Measured results. The slicing of that block and the split of gfl_replay have passed make lint, make elab and the reseq_window, reseq_data, replay and replay_nak proofs, and the testbench with its bound checkers elaborates on them, but no top-level test has run on them yet. The mutant rows M05, M08, M22 and M24 now point at the sub-block files and hold their text there, and have not been run since the move.
 - The decoder's formal proof is bounded at depth 28 at 5-beat codewords, which spans the first codeword's passage at the latency bound with four more queued behind it, but not the second codeword's latency bound or a correcting codeword that follows a correcting one.
 - make formal took 971 s on a machine loaded by other builds, with link_ctrl alone at 461 s of its 600 s limit, against 194 s of proof time in the .ci/run of Measured results, so a proof can time out and fail the target on a busy machine.
 - The replay buffer's proof leaves the NAK record scan open and proves the candidate check before a read against the holdoff bits as the unit holds them, but not how those bits are set, cleared and rotated, nor any ack timeout rule. The record queue and scan are proven apart (replay_nak) with free O, N and holdoff bits. The replay proof checks a replay's data against the flit written for its number only while that number has been written once since the flush (Test plan, Formal proofs).
