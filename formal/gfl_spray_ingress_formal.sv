@@ -199,8 +199,8 @@ module gfl_spray_ingress_formal (
 `ifdef INGRESS_HELPERS
   // HELPER INVARIANTS
   // Where each number sits, for induction. They name internal registers.
-  wire [1:0] staged = {1'b0, u_ingress.in_valid_q[0]} + {1'b0, u_ingress.in_valid_q[1]};
-  wire [1:0] presented = {1'b0, u_ingress.rb_wr_valid_q[0]} + {1'b0, u_ingress.rb_wr_valid_q[1]};
+  wire [1:0] staged = {1'b0, u_ingress.u_intake.in_valid_q[0]} + {1'b0, u_ingress.u_intake.in_valid_q[1]};
+  wire [1:0] presented = {1'b0, u_ingress.u_intake.rb_wr_valid_q[0]} + {1'b0, u_ingress.u_intake.rb_wr_valid_q[1]};
   wire [GFL_SEQ_W-1:0] buffered_next = taken_q - {{(GFL_SEQ_W - 2) {1'b0}}, staged};
 
   // The buffer entries gathered from the slices
@@ -222,44 +222,46 @@ module gfl_spray_ingress_formal (
   integer position;
   always @(posedge clk) begin
     if (started_q && rst_n) begin
-      assert (u_ingress.next_seq_q == taken_q);
-      assert (u_ingress.in_valid_q != 2'b10);
-      if (u_ingress.in_valid_q[0]) assert (u_ingress.in_seq_q == buffered_next);
+      assert (u_ingress.u_intake.next_seq_q == taken_q);
+      assert (u_ingress.u_intake.in_valid_q != 2'b10);
+      if (u_ingress.u_intake.in_valid_q[0]) assert (u_ingress.u_intake.in_seq_q == buffered_next);
       assert ({8'd0, new_count} == buffered_next - dispatched_q);
-      assert (u_ingress.buf_wr_ptr_q - u_ingress.buf_rd_ptr_q == new_count[2:0]);
+      assert (u_ingress.u_intake.buf_wr_ptr_q - u_ingress.u_intake.buf_rd_ptr_q == new_count[2:0]);
       // The write is dropped at the edge where a flush starts, and the flush
       // then clears both pointers.
       if (!lc_flush) begin
-        assert (u_ingress.rb_wr_ptr_q + {1'b0, presented} == u_ingress.buf_wr_ptr_q);
+        assert (u_ingress.u_intake.rb_wr_ptr_q + {1'b0, presented} == u_ingress.u_intake.buf_wr_ptr_q);
         assert (stored_q + {{(GFL_SEQ_W - 2) {1'b0}}, presented} == buffered_next);
       end
-      if (u_ingress.tready_q) begin
+      if (u_ingress.u_intake.tready_q) begin
         assert ({1'b0, new_count} + {3'd0, staged} <= 5'd6);
         assert ({1'b0, taken_q - oldest_q} + 13'd2 <= {2'b00, window_eff});
       end
       for (position = 0; position < 8; position = position + 1) begin
         if (position < new_count) begin
           assert (seq_of(
-              entry_of(u_ingress.buf_rd_ptr_q + position[2:0])
+              entry_of(u_ingress.u_intake.buf_rd_ptr_q + position[2:0])
           ) == dispatched_q + position[GFL_SEQ_W-1:0]);
           if (track_seen_q && dispatched_q + position[GFL_SEQ_W-1:0] == track) begin
-            assert (tag_of(entry_of(u_ingress.buf_rd_ptr_q + position[2:0])) == track_tag_q);
+            assert (tag_of(entry_of(u_ingress.u_intake.buf_rd_ptr_q + position[2:0])) ==
+                    track_tag_q);
           end
         end
         if (position < presented) begin
           assert (seq_of(
-              entry_of(u_ingress.rb_wr_ptr_q + position[2:0])
+              entry_of(u_ingress.u_intake.rb_wr_ptr_q + position[2:0])
           ) == stored_q + position[GFL_SEQ_W-1:0]);
           if (track_seen_q && stored_q + position[GFL_SEQ_W-1:0] == track) begin
-            assert (tag_of(entry_of(u_ingress.rb_wr_ptr_q + position[2:0])) == track_tag_q);
+            assert (tag_of(entry_of(u_ingress.u_intake.rb_wr_ptr_q + position[2:0])) ==
+                    track_tag_q);
           end
         end
       end
-      if (track_seen_q && u_ingress.in_valid_q[0] && u_ingress.in_seq_q == track) begin
-        assert (u_ingress.in_payload0_q[0+:TAG_W] == track_tag_q);
+      if (track_seen_q && u_ingress.u_intake.in_valid_q[0] && u_ingress.u_intake.in_seq_q == track) begin
+        assert (u_ingress.u_intake.in_payload0_q[0+:TAG_W] == track_tag_q);
       end
-      if (track_seen_q && u_ingress.in_valid_q[1] && u_ingress.in_seq_q + SEQ_ONE == track) begin
-        assert (u_ingress.in_payload1_q[0+:TAG_W] == track_tag_q);
+      if (track_seen_q && u_ingress.u_intake.in_valid_q[1] && u_ingress.u_intake.in_seq_q + SEQ_ONE == track) begin
+        assert (u_ingress.u_intake.in_payload1_q[0+:TAG_W] == track_tag_q);
       end
     end
   end

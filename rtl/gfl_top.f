@@ -8,6 +8,7 @@ rtl/gfl_regs.v
 rtl/gfl_link_ctrl.v
 rtl/gfl_crc32.v
 rtl/gfl_spray_newbuf.v
+rtl/gfl_spray_intake.v
 rtl/gfl_spray_ingress.v
 rtl/gfl_spray_dispatch.v
 rtl/gfl_spray_ctrl.v

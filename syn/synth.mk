@@ -8,7 +8,7 @@ SYN_UNITS ?= gfl_rx_extract gfl_spray gfl_rs_dec gfl_replay gfl_fec_enc gfl_rese
 	gfl_regs gfl_align gfl_link_ctrl
 # The decoder's sub-blocks can be synthesized and laid out on their own
 SYN_SUB_UNITS := gfl_rs_syndrome gfl_rs_ribm gfl_rs_roots gfl_rs_forney \
-	gfl_spray_ingress gfl_spray_newbuf gfl_spray_dispatch gfl_spray_lane gfl_spray_ctrl \
+	gfl_spray_ingress gfl_spray_intake gfl_spray_newbuf gfl_spray_dispatch gfl_spray_lane gfl_spray_ctrl \
 	gfl_rx_lane gfl_rx_merge gfl_rx_check gfl_rx_loss gfl_rx_nak gfl_rx_thermo gfl_rx_health \
 	gfl_replay_nak
 SYN_ALL_UNITS := $(sort $(SYN_UNITS) $(SYN_SUB_UNITS))

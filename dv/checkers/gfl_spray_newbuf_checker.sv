@@ -22,4 +22,4 @@ module gfl_spray_newbuf_checker (
 
 endmodule
 
-bind gfl_spray_ingress gfl_spray_newbuf_checker u_newbuf_chk (.*);
+bind gfl_spray_intake gfl_spray_newbuf_checker u_newbuf_chk (.*);
