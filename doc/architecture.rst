@@ -903,10 +903,15 @@ per lane, 16 kbit over eight lanes) stay in flops for these reasons.
 
 The new-flit buffer is built from four gfl_spray_newbuf instances, each
 holding one 256-bit slice (GFL_NEWBUF_SLICE_W) of all eight entries with its
-two write ports and four read ports. gfl_spray_ingress keeps the write and
-read pointers, decodes the two one-hot write selects and gives every slice the
-same selects and pointers. The slices are identical, so the layout of one
-covers all four. The split adds no logic and no cycle on any path.
+two write ports and four read ports. gfl_spray_ingress is a wrapper of these
+slices and gfl_spray_intake, which holds the rest of the ingress: acceptance,
+the ingress stage, the two CRC engines, ready, the replay buffer write and
+the write and read pointers. The intake decodes the two one-hot write selects
+and gives every slice the same selects and pointers. The slices drive
+new_flit and sp_rb_wr_flit directly, so no flit passes back through the
+intake. The slices are identical, so the layout of one covers all four, and
+the intake has its own layout target. The split adds no logic and no cycle on
+any path.
 
 The RX lane queues hold 16 kbit over eight lanes and stay in
 flops because each is only two entries deep and is read by the merge in every

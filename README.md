@@ -289,19 +289,19 @@ time left once the smaller runs had freed the memory they need. A run of
 average of 20 to 25.
 
 gfl_spray, gfl_rx_extract, gfl_replay, gfl_reseq and gfl_rs_dec whole are not
-laid out on this machine. The sprayer, the extractor and the replay buffer
-now have synthesis and layout targets for their sub-blocks (syn/README.rst,
-Sub-blocks), with 1,459 to 116,334 cells each, and gfl_rx_health is the
-only one laid out so far. The new-flit buffer of gfl_spray_ingress is split
-into four identical gfl_spray_newbuf slices of 24,178 cells. The rest of the
-ingress (24,379 cells) can only be laid out apart from its slices once the
-layout flow keeps them as black boxes, so make pnr-gfl_spray_ingress is still
-too large to route here. gfl_replay without gfl_replay_nak and gfl_reseq each
-hold 16 RAM macros around 66,000 and 76,645 cells, and would need a
-hand-placed macro floorplan and either a split around the banks or more
-router memory than this machine has. The detailed router held 5.5 GB for
-the 11,715 cells of gfl_rs_syndrome, 9.4 GB for gfl_rs_ribm and 13.1 GB for
-gfl_fec_enc.
+laid out on this machine. The sprayer, the extractor and the replay buffer now
+have synthesis and layout targets for their sub-blocks (syn/README.rst,
+Sub-blocks), with 1,459 to 116,334 cells each, and gfl_rx_health is the only
+one laid out so far. gfl_spray_ingress is a wrapper of four identical
+gfl_spray_newbuf slices of 24,178 cells and gfl_spray_intake (23,363 cells by
+make synth-gfl_spray_intake), which holds the rest of the ingress, so each
+part has its own layout target. make pnr-gfl_spray_ingress lays out the whole
+flat and is still too large to route here. gfl_replay without gfl_replay_nak
+and gfl_reseq each hold 16 RAM macros around 66,000 and 76,645 cells, and
+would need a hand-placed macro floorplan and either a split around the banks
+or more router memory than this machine has. The detailed router held 5.5 GB
+for the 11,715 cells of gfl_rs_syndrome, 9.4 GB for gfl_rs_ribm and 13.1 GB
+for gfl_fec_enc.
 
 ### Gate-level checks
 
@@ -361,7 +361,7 @@ checked which delays those arcs get at BC.
 
 ## Known issues
 
-- Some ports still have bare widths instead of named ones: the two-bit event pairs of gfl_reseq (rs_ev_rx_flits, rs_ev_dup, rs_ev_seq_err) and sp_ev_tx_flits of gfl_spray_ingress, the two-flit pairs between the sprayer, the replay buffer, the extractor and the resequencer (sp_rb_wr_valid, rb_rp_valid, sp_rb_rp_ready, new_pop, ex_peer_ack_valid, ex_peer_ack_strict, ex_rs_wr_valid and s1_valid of gfl_rx_merge), the error length of gfl_rs_ribm and gfl_rs_roots (err_len, verdict_count), and the ports of the bound checkers other than gfl_regs_checker and gfl_rx_health_checker. gfl_rx_health keeps local width names, now set from the shared ones.
+- Some ports still have bare widths instead of named ones: the two-bit event pairs of gfl_reseq (rs_ev_rx_flits, rs_ev_dup, rs_ev_seq_err) and sp_ev_tx_flits of gfl_spray_ingress and gfl_spray_intake, the two-flit pairs between the sprayer, the replay buffer, the extractor and the resequencer (sp_rb_wr_valid, rb_rp_valid, sp_rb_rp_ready, new_pop, ex_peer_ack_valid, ex_peer_ack_strict, ex_rs_wr_valid and s1_valid of gfl_rx_merge), the error length of gfl_rs_ribm and gfl_rs_roots (err_len, verdict_count), and the ports of the bound checkers other than gfl_regs_checker and gfl_rx_health_checker. gfl_rx_health keeps local width names, now set from the shared ones.
 - CNT_NAK_DROP is checked against a bound, not an exact count, because the specification drops a NAK at a full record queue without bounding how often that happens. Under the error rates of top_random_errors and top_reinit_errors the bound allows 25 to 75 drops where the design makes a few, so there the counter gets little more than a range check (Test plan, Reference model).
 - The RX lane queues are two flits deep because the sprayer never sends two flits of one kind (DATA of one bank or NAK) in consecutive slots of a lane, and the RX merge pairs INIT flits (doc/architecture.rst, Slot alternation). That depth comes from a cycle model with random lane skews and kinds and a local search, not from a proof. top_one_bank_7lanes and top_one_bank_8lanes put replays of one bank on seven and eight lanes at 48 beats of skew and check at the ports that nothing but the spoiled flits is NAKed, replayed or lost. On seed 1, 568 (seven lanes) and 540 (eight lanes) of 768 chosen flits failed their CRC, each was replayed exactly twice, no other number was NAKed or replayed and every counter matched the model, but the ports cannot show the queue depth itself.
 - Goodput over the range was first measured with STATUS_PERIOD at a reset value of 1024 cycles, where STATUS took 1.4% of an NRZ lane. Every grid point passed (all-NRZ rows 98.28% to 98.94%), but top_range_worst_nrz6_2us gave 97.94% in its shorter window and missed. The reset value is now 4096 (doc/interface.rst, INIT and STATUS flits), the named range tests pass with 0.9% or more to spare, and make range was run again on the new reset value (all 72 points 99.27% to 100.28%). The named range tests gave the same figures in the .ci/run of Measured results as in those runs, and the other goodput tests program their own STATUS_PERIOD, so their figures did not change. A figure within about 0.7% of the line can still depend on the window (doc/test_plan.rst, Goodput over the range).
@@ -375,7 +375,7 @@ checked which delays those arcs get at BC.
 - Each schema row's test is the candidate that killed it in the least CPU time in one timing run on seed 1 (doc/test_plan.rst, Choice of tests). The candidates were the row's own tests, the 14 top-level tests with the lowest CPU time and five to eight tests of its unit, not the whole suite. The 19 rows killed within 4 s were run on only 9 to 11 of their candidates, the timings are single runs on a machine loaded far beyond its cores, and the FEC units' rows keep their unit tests without a comparison. The schema build is most of the time of make mutants (1,424 of 1,558 s), so the test choice saves CPU time but little wall time.
 - M38 (an OR in place of the AND in gfl_rx_check's pass_second) is killed on seed 1 only. top_status_order fails on it at cycle 43,756 on seed 1 and passes on seed 2, and the only other candidate that fails on it, top_rogue_window_error, also passes on seed 2. CI runs seed 1, so make mutants counts the row as killed, but none of its 21 candidate tests kills it on both seeds.
 - gfl_top at eight lanes is synthesized from unit netlists (`make synth-full`), so nothing is optimized across unit boundaries, and it is timed before placement only.
-- Layout: gfl_link_ctrl, gfl_rs_roots, gfl_rs_syndrome, gfl_regs, gfl_rx_health and gfl_align are routed and pass under the present SDC, with recovery and removal checked. gfl_rs_ribm passed only under the earlier SDC, which cut rst_n. gfl_fec_enc (two attempts, best 9,933 violations after one detailed routing pass) is a listed miss, and gfl_regs routes on its third attempt. gfl_rs_forney, the units above 40,000 cells and all sub-blocks of the sprayer, the extractor and the replay buffer except gfl_rx_health are not laid out (see Layout). The part of gfl_spray_ingress outside its gfl_spray_newbuf slices (24,379 cells) has no layout target of its own, because make pnr lays a unit out flat with its sub-blocks. `make gls-gfl_rx_health` passes on its routed netlist of the release RTL, on the RTL and the netlist (605 cycles each, seed 1). gfl_regs was laid out on the RTL before the last changes of the third release (gfl_regs_events split out of gfl_regs, the corrected-symbol count narrowed to four bits), and has not been laid out again on it or since its counters became instances of gfl_regs_counter.
+- Layout: gfl_link_ctrl, gfl_rs_roots, gfl_rs_syndrome, gfl_regs, gfl_rx_health and gfl_align are routed and pass under the present SDC, with recovery and removal checked. gfl_rs_ribm passed only under the earlier SDC, which cut rst_n. gfl_fec_enc (two attempts, best 9,933 violations after one detailed routing pass) is a listed miss, and gfl_regs routes on its third attempt. gfl_rs_forney, the units above 40,000 cells and all sub-blocks of the sprayer, the extractor and the replay buffer except gfl_rx_health are not laid out (see Layout). `make gls-gfl_rx_health` passes on its routed netlist of the release RTL, on the RTL and the netlist (605 cycles each, seed 1). gfl_regs was laid out on the RTL before the last changes of the third release (gfl_regs_events split out of gfl_regs, the corrected-symbol count narrowed to four bits), and has not been laid out again on it or since its counters became instances of gfl_regs_counter.
 - `make gls-top` has run with five units as gates (gfl_link_ctrl, gfl_regs, gfl_align, gfl_rs_syndrome and gfl_rs_roots). gfl_spray, gfl_rx_extract, gfl_replay, gfl_reseq, gfl_fec_enc, gfl_rs_ribm and gfl_rs_forney have not yet run as gates in it, because their libraries were not built in time, although the target swaps them by default. tb_top fixes eight lanes, so a run at fewer lanes would need a lane parameter in tb_top. The unit wrappers pass inputs to the gates 1 fs late, which orders the library calls after the RTL flops of the same edge and is not a timing check. The two flop cell models are our own (syn/models/asap7_flops.v), because the platform's UDP flops race the RTL in Verilator.
 - The PROTOCOL cause is raised in top_irq_errors by a test hook that adds a valid codeword onto the one carrying a chosen flit, so the far RX takes a well-formed replay 1536 numbers ahead of E, or the same flit with an ack past its N-1. The lane model has no hook of its own for this.
 - top_irq_w1c_meet sees a W1C write meet its event only through irq, with one cause enabled and writes every two cycles. A write that clears the last enabled lane bit while a lane event sets another is not arranged. The cover probe's meet_w1c point still treats IRQ_STATUS bit 2 as a W1C event bit of release 2.0.
