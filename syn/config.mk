@@ -93,14 +93,14 @@ ifneq ($(filter $(SYN_UNIT),$(SYN_DENSE_PIN_UNITS)),)
 endif
 
 # WIDE-PORT SUB-BLOCKS
-# The sub-blocks of the sprayer and the extractor pass whole flits across their
-# ports, up to 10,290 port bits (gfl_rx_merge). A die sized for 30% utilization
+# The data path sub-blocks pass whole flits across their ports, up to 10,290
+# port bits (gfl_rx_merge). A die sized for 30% utilization
 # has room on M4 and M5, two tracks apart, for about half of them. Their pins
 # are placed on M4 to M7, and where even that is too few the die side is set
 # from the port count, at 0.02 um per port bit, which leaves 40% of the pin
 # positions free. The core then sits well below 30% utilization.
-SYN_WIDE_PORT_UNITS := gfl_spray_dispatch gfl_spray_ctrl gfl_spray_lane \
-	gfl_rx_merge gfl_rx_check gfl_rx_loss gfl_rx_nak
+SYN_WIDE_PORT_UNITS := gfl_spray_intake gfl_spray_dispatch gfl_spray_ctrl gfl_spray_lane \
+	gfl_rx_merge gfl_rx_check gfl_rx_loss gfl_rx_nak gfl_reseq_slice gfl_replay_output
 SYN_DIE_SIDE_gfl_spray_dispatch := 128
 SYN_DIE_SIDE_gfl_spray_ctrl := 96
 SYN_DIE_SIDE_gfl_spray_lane := 144
