@@ -95,6 +95,18 @@ class gfl_lane_model;
   longint maybe_lost_until;
   bit cw_dropped[int];
 
+  // TEST HOOKS
+  int markers_to_spoil;  // next markers delivered with the pattern inverted
+  longint spoiled_marker_rx;  // cycle the last of them reached the RX
+  int uncorr_run;  // uncorrectable codewords still to plan, in a row from a marker
+  bit uncorr_running;
+  int uncorr_last_cw;  // last codeword of the run
+  longint uncorr_run_rx;  // cycle its last beat reached the RX
+  int pin_cw;  // codeword whose last beat is pinned, -1 for none
+  longint pin_cycle;  // cycle of the beat after it, -1 holds the last beat
+  bit pin_next;  // the last beat went out, the next one is pinned
+  longint last_valid;  // last cycle with a valid RX beat
+
   // STATISTICS
   int planned_uncorr;
   int planned_corr_cw;
@@ -123,6 +135,12 @@ class gfl_lane_model;
     rx_acc = rng.range(0, 63);
     prev_beat = {rng.next32(), rng.next32(), rng.next32(), rng.next32(), rng.next32()};
     maybe_lost_until = -1;
+    spoiled_marker_rx = -1;
+    uncorr_last_cw = -1;
+    uncorr_run_rx = -1;
+    pin_cw = -1;
+    pin_cycle = -1;
+    last_valid = -1;
   endfunction
 
   function int total_delay();
@@ -205,6 +223,16 @@ class gfl_lane_model;
 
   function void plan_codeword(int cw_id);
     gfl_err_plan plan;
+    // A run starts at the first codeword after a marker, so no marker falls inside it
+    if (uncorr_run > 0 && (uncorr_running || pos == 1)) begin
+      plan = random_symbols(rng.range(16, 24), 0);
+      plan.uncorr = 1'b1;
+      plans[cw_id] = plan;
+      uncorr_last_cw = cw_id;
+      uncorr_run--;
+      uncorr_running = uncorr_run > 0;
+      return;
+    end
     if (!inject) return;
     if (every_cw_corr) begin
       plan = random_symbols(rng.range(1, 15), 0);
@@ -322,6 +350,28 @@ class gfl_lane_model;
     end
   endfunction
 
+  // PINNED DELIVERY
+  // The last beat of codeword pin_cw reaches the RX in cycle pin_cycle - 1
+  // and the beat after it in pin_cycle, whatever the valid pattern, so
+  // that flits of two lanes can be lined up to the cycle. With offset 0 the
+  // aligner passes a beat on only when the next one arrives, which is why
+  // both beats are pinned. Returns 0 when free, 1 to hold, 2 to deliver.
+  function int pin_state(longint next_cycle);
+    longint due;
+    if (pin_cw < 0 || line.size() == 0) return 0;
+    if (!pin_next && (line[0].cw_id != pin_cw || line[0].beat_idx != 33)) return 0;
+    if (pin_cycle < 0) return 1;
+    due = pin_next ? pin_cycle : pin_cycle - 1;
+    if (next_cycle < due) return 1;
+    if (next_cycle > due || line[0].ready > next_cycle) begin
+      env.error($sformatf("%s: pinned beat of codeword %0d could not go out in cycle %0d", name, pin_cw, due));
+      pin_cw = -1;
+      pin_next = 1'b0;
+      return 0;
+    end
+    return 2;
+  endfunction
+
   // RX SIDE (falling edge, for the next rising edge)
   function void finish_codeword(int cw_id, longint rx_cycle, bit dropped);
     gfl_lane_pending_t record;
@@ -358,11 +408,20 @@ class gfl_lane_model;
         end
       end
       default: begin
-        if (line.size() > 0 && line[0].ready <= next_cycle) begin
+        int pin = pin_state(next_cycle);
+        if (pin != 1 && line.size() > 0 && line[0].ready <= next_cycle) begin
           bit backlog = line.size() >= 3 && line[2].ready <= next_cycle;
           bit jitter = jitter_den > 0 && rng.chance(1, jitter_den);
-          if ((rx_slot || backlog) && !jitter) begin
+          if (pin == 2 || ((rx_slot || backlog) && !jitter)) begin
             entry = line.pop_front();
+            if (pin == 2 && pin_next) pin_cw = -1;
+            if (pin == 2) pin_next = !pin_next;
+            if (entry.beat_idx == -2 && markers_to_spoil > 0) begin
+              entry.beat[151:0] = ~entry.beat[151:0];
+              markers_to_spoil--;
+              spoiled_marker_rx = next_cycle;
+            end
+            if (entry.beat_idx == 33 && entry.cw_id == uncorr_last_cw) uncorr_run_rx = next_cycle;
             if (entry.cw_id >= 0 && plans.exists(entry.cw_id)) begin
               entry.beat = entry.beat ^ plans[entry.cw_id].mask[entry.beat_idx];
             end
@@ -395,6 +454,7 @@ class gfl_lane_model;
     end
     if (!valid) out = ~last_out;
     else last_out = out;
+    if (valid) last_valid = next_cycle;
     rx_vif.pma_rx_data[rx_lane*160+:160] = out;
     rx_vif.pma_rx_valid[rx_lane] = valid;
   endfunction
