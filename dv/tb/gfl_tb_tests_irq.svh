@@ -114,6 +114,9 @@ class gfl_irq_tests extends gfl_health_tests;
       "top_irq_link_lane": test_irq_link_lane();
       "top_irq_errors": test_irq_errors();
       "top_irq_w1c_meet": test_irq_w1c_meet();
+      "top_lock_loss_bad": test_lock_loss(1'b1);
+      "top_lock_loss_uncorr": test_lock_loss(1'b0);
+      "top_irq_w1c_last_bit": test_irq_w1c_last_bit();
       default: found = 1'b0;
     endcase
   endtask
@@ -266,6 +269,28 @@ class gfl_irq_tests extends gfl_health_tests;
       end
       last = irq_seen[id][c];
     end
+  endfunction
+
+  // First cycle from from_cycle on with irq at level, -1 when none
+  function longint irq_edge(int id, longint from_cycle, bit level);
+    longint found = -1;
+    foreach (irq_seen[id][c]) begin
+      if (c >= from_cycle && irq_seen[id][c] == level && (found < 0 || c < found)) found = c;
+    end
+    return found;
+  endfunction
+
+  // Cycles in [from_cycle, to_cycle] with irq low
+  function int irq_low_cycles(int id, longint from_cycle, longint to_cycle);
+    int count = 0;
+    for (longint c = from_cycle; c <= to_cycle; c++) begin
+      if (!irq_seen[id].exists(c)) begin
+        env.error($sformatf("%s: irq not monitored in cycle %0d", end_name(id), c));
+        return to_cycle - from_cycle + 1;
+      end
+      if (!irq_seen[id][c]) count++;
+    end
+    return count;
   endfunction
 
   // Reads of the interrupt registers, the first set up in the first cycle
@@ -679,5 +704,241 @@ class gfl_irq_tests extends gfl_health_tests;
     else gfl_tb_cover_irq::get().cg_irq_meet.sample(1);
     set_lane_enable(0, 24'hff_ffff);
     finish_traffic(1'b0, 60000);
+  endtask
+  // LOST LOCK UNDER TRAFFIC
+  // B's RX lane 3 loses lock by LOSS_BAD missing markers or by LOSS_UNCORR
+  // uncorrectable codewords in a row while traffic runs both ways. A run one
+  // short of the limit comes first and must leave the lane locked. B's irq
+  // has the lane's lost-lock bit alone enabled, so the lock gained and
+  // health bits that follow must not raise it.
+  task test_lock_loss(bit by_markers);
+    int lane = 3;
+    gfl_lane_model tx_lane = env.lanes[0][lane];
+    bit [23:0] lost_bit = 24'd1 << (GFL_LANE_IRQ_LOCK_LOST_LSB + lane);
+    bit [23:0] gained_bit = 24'd1 << (GFL_LANE_IRQ_LOCK_GAINED_LSB + lane);
+    bit [23:0] health_bit = 24'd1 << (GFL_LANE_IRQ_HEALTH_LSB + lane);
+    bit [7:0] causes;
+    string rule = by_markers ? "LOSS_BAD" : "LOSS_UNCORR";
+    int limit;
+    longint from_cycle;
+    longint event_rx;
+    longint rise;
+    longint cleared;
+    longint deadline;
+    bit [31:0] value;
+    bit [31:0] tx_data[2];
+    int low;
+    env.watchdog_limit = 250000;
+    env.loss_bad = 4;
+    env.loss_uncorr = 5;
+    env.health_window = 32;
+    env.health_uncorr = 255;
+    limit = by_markers ? env.loss_bad : env.loss_uncorr;
+    causes = by_markers ? 8'h00 : 8'h01 << GFL_IRQ_UNCORR;
+    env.bring_up();
+    env.clear_counters();
+    start_traffic(64'd1 << 40, 64'd1 << 40);
+    env.clocks(1000);
+    set_lane_enable(1, lost_bit);
+    set_enable(1, 1 << GFL_IRQ_LANE);
+    clear_irq_all(1);
+    start_irq_monitor();
+    env.clocks(2);
+    expect_irq_state(1, 0, 8'hff, 0, 24'hff_ffff, "before the lane events");
+
+    // ONE SHORT OF THE LIMIT
+    from_cycle = env.cycle;
+    if (by_markers) tx_lane.markers_to_spoil = limit - 1;
+    else tx_lane.uncorr_run = limit - 1;
+    deadline = env.cycle + 20000;
+    while ((tx_lane.markers_to_spoil > 0 || tx_lane.uncorr_run > 0) && env.cycle < deadline) env.clocks(10);
+    event_rx = by_markers ? tx_lane.spoiled_marker_rx : tx_lane.uncorr_run_rx;
+    while ((event_rx < from_cycle) && env.cycle < deadline) begin
+      env.clocks(10);
+      event_rx = by_markers ? tx_lane.spoiled_marker_rx : tx_lane.uncorr_run_rx;
+    end
+    if (event_rx < from_cycle) env.error($sformatf("%0d of the lane model's events did not reach B", limit - 1));
+    env.clocks(34 * env.marker_ivl + 200);
+    $display("INFO %s: %0d events on B's lane %0d, the last at %0d", rule, limit - 1, lane, event_rx);
+    rise = irq_edge(1, from_cycle, 1'b1);
+    if (rise >= 0) env.error($sformatf("B: irq rose at %0d after %0d events, one short of %s", rise, limit - 1, rule));
+    expect_irq_state(1, causes, 8'hff, 0, 24'hff_ffff, $sformatf("after a run one short of %s", rule));
+    env.apb[1].expect_value(GFL_REG_LANE_LOCK, 32'hff, 32'hff, "every lane locked after a run one short");
+
+    // AT THE LIMIT
+    tx_lane.maybe_lost_until = 64'h7fff_ffff_ffff_ffff;
+    env.read(0, lane_tx_data_addr(lane), tx_data[0]);
+    from_cycle = env.cycle;
+    if (by_markers) tx_lane.markers_to_spoil = limit;
+    else tx_lane.uncorr_run = limit;
+    deadline = env.cycle + 20000;
+    event_rx = -1;
+    while (event_rx < from_cycle && env.cycle < deadline) begin
+      env.clocks(2);
+      if (tx_lane.markers_to_spoil == 0 && tx_lane.uncorr_run == 0) begin
+        event_rx = by_markers ? tx_lane.spoiled_marker_rx : tx_lane.uncorr_run_rx;
+      end
+    end
+    wait_field(1, GFL_REG_LANE_LOCK, 32'd1 << lane, 32'h0, 2000, $sformatf("B: lane %0d unlocked by %s", lane, rule));
+    rise = irq_edge(1, from_cycle, 1'b1);
+    $display("INFO %s: the last of %0d events reached B at %0d, irq rose at %0d", rule, limit, event_rx, rise);
+    if (rise < 0 || rise <= event_rx || rise > event_rx + (by_markers ? 64 : 400)) begin
+      env.error($sformatf("B: irq rose at %0d for a loss of lock by %s, the last event reached B at %0d", rise, rule,
+                          event_rx));
+    end
+    expect_irq_state(1, causes | 8'(1 << GFL_IRQ_LANE), 8'hff, lost_bit | health_bit, 24'hff_ffff,
+                     $sformatf("after the lane lost lock by %s", rule));
+
+    // W1C
+    env.write(1, GFL_REG_LANE_IRQ_STATUS, lost_bit);
+    cleared = env.cycle;
+    expect_irq_state(1, causes, 8'hff, health_bit, 24'hff_ffff, "after the lost-lock bit was cleared");
+
+    // RECOVERY
+    wait_field(1, GFL_REG_LANE_LOCK, 32'd1 << lane, 32'd1 << lane, 20000, $sformatf("B: lane %0d locked again", lane));
+    tx_lane.maybe_lost_until = env.cycle + 200;
+    wait_field(0, GFL_REG_FAR_LANES, 32'd1 << lane, 32'd1 << lane, 5000, $sformatf("A: FAR_LANES lane %0d locked again", lane));
+    env.clocks(1000);
+    env.read(0, lane_tx_data_addr(lane), tx_data[1]);
+    wait_field(1, GFL_REG_LOCAL_LANES, 32'd1 << lane, 32'd1 << lane, 20000, $sformatf("B: lane %0d healthy again", lane));
+    wait_field(0, GFL_REG_FAR_LANES, 32'h101 << lane, 32'h101 << lane, 5000,
+               $sformatf("A: FAR_LANES lane %0d locked and healthy again", lane));
+    expect_irq_state(1, causes, 8'hff, gained_bit | health_bit, 24'hff_ffff, "after the lane relocked and became healthy");
+    low = irq_low_cycles(1, cleared + 2, env.cycle - 2);
+    if (low != env.cycle - 3 - cleared) begin
+      env.error($sformatf("B: irq high in %0d cycles after the lost-lock bit was cleared, with only that bit enabled",
+                          env.cycle - 3 - cleared - low));
+    end
+    $display("INFO LANE_TX_DATA of A's lane %0d: %0d before the loss, %0d once FAR_LANES showed it again", lane,
+             tx_data[0], tx_data[1]);
+    if (tx_data[0] == 0) env.error($sformatf("A's lane %0d carried no DATA before the loss", lane));
+
+    stop_traffic();
+    finish_traffic(1'b0, 100000);
+    if (env.lane_tx_data[0][lane] <= tx_data[1]) begin
+      env.error($sformatf("A's lane %0d carried no DATA after it was locked again (LANE_TX_DATA %0d, then %0d)", lane,
+                          tx_data[1], env.lane_tx_data[0][lane]));
+    end
+    for (int id = 0; id < 2; id++) begin
+      for (int l = 0; l < 8; l++) begin
+        longint losses = id == 1 && l == lane ? 1 : 0;
+        env.compare(id, $sformatf("LANE%0d_LOCK_LOSS", l), env.lane_count[id][l][2], losses, losses);
+      end
+      env.compare(id, "CNT_CRC_ERR", env.link_count[id][7], 0, 0);
+      env.compare(id, "CNT_ACK_ERR", env.link_count[id][11], 0, 0);
+      env.compare(id, "CNT_REINIT", env.link_count[id][12], 0, 0);
+      env.compare(id, "CNT_NOT_UP_DROP", env.link_count[id][14], 0, 0);
+    end
+    env.compare(1, $sformatf("LANE%0d_UNCORR", lane), env.lane_count[1][lane][1], by_markers ? 0 : 2 * limit - 1,
+                by_markers ? 0 : 2 * limit - 1);
+    env.compare(1, $sformatf("LANE%0d_UNCORR", lane), env.lane_count[1][lane][1], env.model[0].uncorr_cw[lane],
+                env.model[0].uncorr_cw[lane]);
+    env.compare(0, "CNT_ACK_TIMEOUT", env.link_count[0][6], 0, 0);
+    expect_no_stale();
+  endtask
+
+  // W1C OF THE LAST ENABLED LANE BIT
+  // B's lost-lock bits of lanes 4 and 5 are the only enabled lane bits.
+  // Lane 4 loses lock and its bit holds irq high. Lane 5's RX beats then
+  // stop, and a W1C write of lane 4's bit alone is timed to take effect one
+  // cycle before, in the same cycle as, and one cycle after NOBEAT_TIMEOUT
+  // sets lane 5's bit, then a write of both bits in that cycle. The delays
+  // from the last valid beat to irq and from a W1C write to irq are
+  // measured on lane 4 first, so the meets land on the cycle.
+  task test_irq_w1c_last_bit();
+    bit [23:0] bit4 = 24'd1 << (GFL_LANE_IRQ_LOCK_LOST_LSB + 4);
+    bit [23:0] bit5 = 24'd1 << (GFL_LANE_IRQ_LOCK_LOST_LSB + 5);
+    int offsets[4] = '{-1, 0, 1, 0};
+    bit [23:0] written[4] = '{bit4, bit4, bit4, bit4 | bit5};
+    gfl_apb_req req;
+    longint from_cycle;
+    longint set_delay_cycles;
+    longint clear_delay_cycles;
+    longint rise;
+    longint fall;
+    bit [7:0] status;
+    bit [23:0] lane_status;
+    env.watchdog_limit = 150000;
+    env.nobeat_timeout = 256;
+    env.bring_up();
+    set_lane_enable(1, bit4 | bit5);
+    set_enable(1, 1 << GFL_IRQ_LANE);
+    clear_irq_all(1);
+    start_irq_monitor();
+    env.clocks(2);
+    expect_irq_state(1, 0, 8'hff, 0, 24'hff_ffff, "before the lane events");
+
+    // DELAYS
+    from_cycle = env.cycle;
+    silence_rx_lane(4, 1'b1);
+    wait_field(1, GFL_REG_LANE_LOCK, 32'h10, 32'h00, 2000, "B: lane 4 unlocked");
+    env.clocks(4);
+    rise = irq_edge(1, from_cycle, 1'b1);
+    set_delay_cycles = rise - env.lanes[0][4].last_valid;
+    req = env.apb[1].post(1'b1, GFL_REG_LANE_IRQ_STATUS, bit4);
+    env.apb[1].wait_done(req);
+    env.clocks(4);
+    fall = irq_edge(1, req.done_cycle - 2, 1'b0);
+    clear_delay_cycles = fall - req.done_cycle;
+    $display("INFO B: irq rose %0d cycles after lane 4's last valid beat, fell %0d cycles after the W1C write completed",
+             set_delay_cycles, clear_delay_cycles);
+    if (rise < 0 || fall < 0 || set_delay_cycles < env.nobeat_timeout) begin
+      env.error($sformatf("B: irq rose at %0d and fell at %0d, lane 4's last valid beat at %0d", rise, fall,
+                          env.lanes[0][4].last_valid));
+    end
+    silence_rx_lane(4, 1'b0);
+    wait_field(1, GFL_REG_LANE_LOCK, 32'h10, 32'h10, 20000, "B: lane 4 locked again");
+    clear_irq_all(1);
+
+    // MEETS
+    foreach (offsets[round]) begin
+      longint last_valid;
+      longint set_cycle;
+      longint write_cycle;
+      int low;
+      int expected_low = offsets[round] < 0 ? -offsets[round] : 0;
+      silence_rx_lane(4, 1'b1);
+      wait_field(1, GFL_REG_LANE_LOCK, 32'h10, 32'h00, 2000, "B: lane 4 unlocked");
+      silence_rx_lane(4, 1'b0);
+      env.clocks(4);
+      silence_rx_lane(5, 1'b1);
+      env.clocks(2);
+      last_valid = env.lanes[0][5].last_valid;
+      set_cycle = last_valid + set_delay_cycles;
+      write_cycle = set_cycle + offsets[round] - clear_delay_cycles;
+      req = env.apb[1].post(1'b1, GFL_REG_LANE_IRQ_STATUS, written[round], write_cycle - 1);
+      env.apb[1].wait_done(req);
+      wait_field(1, GFL_REG_LANE_LOCK, 32'h20, 32'h00, 2000, "B: lane 5 unlocked");
+      env.clocks(10);
+      low = irq_low_cycles(1, req.done_cycle - 4, set_cycle + 6);
+      $display("INFO round %0d: W1C of 0x%06h done at %0d, lane 5's bit due at %0d, irq low in %0d cycles", round,
+               written[round], req.done_cycle, set_cycle, low);
+      if (req.done_cycle != write_cycle) begin
+        env.error($sformatf("round %0d: W1C write done at %0d, %0d wanted", round, req.done_cycle, write_cycle));
+      end
+      if (low != expected_low) begin
+        env.error($sformatf("B: irq low in %0d cycles around a W1C of 0x%06h taking effect %0d cycles from lane 5's lost-lock event, %0d expected",
+                            low, written[round], offsets[round], expected_low));
+      end
+      read_irq(1, status, lane_status);
+      if (status[GFL_IRQ_LANE] != 1'b1 || (lane_status & (bit4 | bit5)) != bit5) begin
+        env.error($sformatf("B: IRQ_STATUS 0x%02h LANE_IRQ_STATUS 0x%06h after a W1C of 0x%06h met lane 5's lost lock, bit 2 and 0x%06h expected",
+                            status, lane_status, written[round], bit5));
+      end
+      silence_rx_lane(5, 1'b0);
+      wait_field(1, GFL_REG_LANE_LOCK, 32'h30, 32'h30, 20000, "B: lanes 4 and 5 locked again");
+      clear_irq_all(1);
+    end
+    monitoring = 1'b0;
+    set_lane_enable(1, 24'hff_ffff);
+    start_traffic(500, 500);
+    finish_traffic(1'b0, 60000);
+  endtask
+
+  // The beats of A's TX lane to B's RX lane stop or resume
+  task silence_rx_lane(int lane, bit silent);
+    env.lanes[0][lane].mode = silent ? GFL_LANE_SILENT : GFL_LANE_NORMAL;
+    if (silent) env.lanes[0][lane].maybe_lost_until = 64'h7fff_ffff_ffff_ffff;
+    else env.lanes[0][lane].maybe_lost_until = env.cycle + 6 * (34 * env.marker_ivl + 1);
   endtask
 endclass
