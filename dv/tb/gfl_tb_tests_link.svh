@@ -34,6 +34,107 @@ typedef struct {
   bit [15:0] value;
 } gfl_far_read_t;
 
+// Lines a rogue STATUS up with the INIT that gives B A's new epoch. Once
+// armed, every codeword from A that carries an INIT of the new epoch is
+// spoiled, except the first with one in slot 0 and the next such codeword
+// on another lane, whose slot 0 becomes the rogue STATUS. The last beats of
+// the two are pinned so that the STATUS reaches B offset cycles after the
+// INIT, and every other codeword that would reach B around them is spoiled,
+// so the two flits meet nothing else in the RX merge.
+class gfl_hook_status_pin extends gfl_hook_rogue;
+  bit pin_armed;
+  bit [1:0] new_epoch;
+  int offset;
+  int init_lane;
+  int status_lane;
+  longint pin_cycle;  // cycle the beat after the INIT's codeword reaches B
+  int spoiled_around;
+
+  function new(int dir);
+    super.new(dir, GFL_ROGUE_STATUS);
+  endfunction
+
+  function void arm_pin(bit [1:0] epoch, int offset);
+    pin_armed = 1'b1;
+    new_epoch = epoch;
+    this.offset = offset;
+    init_lane = -1;
+    status_lane = -1;
+    pin_cycle = -1;
+  endfunction
+
+  function bit new_init(gfl_ref_flit_t flit);
+    return flit.ftype == GFL_TYPE_INIT && flit.epoch == new_epoch && flit.crc_ok;
+  endfunction
+
+  virtual function bit want_destroy(gfl_lane_model lane, ref gfl_ref_flit_t flits[$]);
+    gfl_tb_env env = lane.env;
+    int first = -1;
+    bit carries = 1'b0;
+    if (lane.dir != dir || !pin_armed) return super.want_destroy(lane, flits);
+    foreach (flits[k]) begin
+      if (new_init(flits[k])) carries = 1'b1;
+      if (flits[k].slot == 0 && new_init(flits[k])) first = k;
+    end
+
+    // AROUND THE PAIR
+    if (pin_cycle >= 0) begin
+      if (env.cycle + lane.total_delay() < pin_cycle + 40) begin
+        spoiled_around++;
+        return 1'b1;
+      end
+      pin_armed = 1'b0;
+      return super.want_destroy(lane, flits);
+    end
+
+    // THE INIT
+    if (init_lane < 0 && first >= 0) begin
+      init_lane = lane.lane;
+      lane.pin_cw = lane.cur_cw_id;
+      lane.pin_cycle = -1;
+      return 1'b0;
+    end
+
+    // THE STATUS
+    if (init_lane >= 0 && lane.lane != init_lane && first >= 0) begin
+      gfl_ref_flit_t rogue = flits[first];
+      gfl_rogue_record_t entry;
+      rogue.ftype = GFL_TYPE_STATUS;
+      rogue.epoch = status_epoch;
+      rogue.payload = '0;
+      rogue.payload[GFL_STATUS_LOCKED_LSB+:2*GFL_STATUS_MASK_W] = status_masks;
+      rogue.payload[GFL_STATUS_NUM_LSB+:GFL_STATUS_NUM_W] = 16'(status_number);
+      if (!gfl_rogue_lane::replace(lane, 0, gfl_rogue_lane::flit_of(rogue))) return 1'b0;
+      flits[first].crc_ok = 1'b0;
+      status_lane = lane.lane;
+      pin_cycle = env.cycle + lane.total_delay() + 60;
+      env.lanes[dir][init_lane].pin_cycle = pin_cycle;
+      lane.pin_cw = lane.cur_cw_id;
+      lane.pin_cycle = pin_cycle + offset;
+      entry.kind = kind;
+      entry.index = -1;
+      entry.lane = lane.lane;
+      entry.slot = 0;
+      entry.ftype = GFL_TYPE_STATUS;
+      entry.epoch = status_epoch;
+      entry.number = status_number;
+      entry.masks = status_masks;
+      entry.tx_cycle = env.cycle;
+      entry.rx_cycle = pin_cycle + offset;
+      made.push_back(entry);
+      $display("INFO INIT of epoch %0d on lane %0d and STATUS %0d of epoch %0d masks 0x%04h on lane %0d, pinned to reach B at %0d and %0d",
+               new_epoch, init_lane, status_number, status_epoch, status_masks, status_lane, pin_cycle,
+               pin_cycle + offset);
+      return 1'b0;
+    end
+    if (carries) begin
+      spoiled_around++;
+      return 1'b1;
+    end
+    return super.want_destroy(lane, flits);
+  endfunction
+endclass
+
 // Top-level tests of STATUS order and of epochs that come round
 class gfl_link_tests extends gfl_rogue_far_tests;
 
@@ -51,6 +152,8 @@ class gfl_link_tests extends gfl_rogue_far_tests;
       "top_status_forget": test_status_forget();
       "top_status_forget_in_init": test_status_forget_in_init();
       "top_link_down_timeout": test_link_down_timeout();
+      "top_status_epoch_edge": test_status_epoch_edge();
+      "top_status_upper_half": test_status_upper_half();
       default: found = 1'b0;
     endcase
   endtask
@@ -430,6 +533,163 @@ class gfl_link_tests extends gfl_rogue_far_tests;
     finish_traffic(1'b0, 100000);
     env.compare(0, "CNT_REINIT", env.link_count[0][12], 2, 2);
     env.compare(1, "CNT_REINIT", env.link_count[1][12], 1, 1);
+    expect_no_stale();
+  endtask
+
+  // STATUS AT THE EPOCH CHANGE
+  // B is held in INIT holding A's epoch, with a rogue STATUS number kept.
+  // A link soft reset of A then sends INIT of a new epoch, and the first of
+  // them that B takes is lined up with a rogue STATUS on another lane. In
+  // the cycle that INIT is taken and the next, the STATUS is judged against
+  // the old epoch and the number kept before, and from the cycle after that
+  // against the new epoch with no number kept. The rounds at 3 cycles
+  // locate the edge at the port, should the two flits not be taken after
+  // the same delay.
+  task test_status_epoch_edge();
+    gfl_hook_status_pin hook = new(0);
+    int offsets[9] = '{0, 1, 0, 1, 1, 2, 2, 3, 3};
+    bit old_epoch[9] = '{1, 1, 0, 0, 1, 0, 1, 0, 1};
+    bit behind[9] = '{0, 0, 0, 0, 1, 0, 0, 0, 0};
+    int rounds = 9;
+    bit [31:0] status[2];
+    env.watchdog_limit = 200000;
+    env.init_guard = 1000;
+    env.init_period = 256;
+    env.health_uncorr = 255;
+    set_delay(80);
+    hook.spacing = 0;
+    env.hook = hook;
+    env.bring_up();
+    env.clear_counters();
+    unanchor();
+
+    for (int round = 0; round < rounds; round++) begin
+      bit [15:0] masks = 16'h5a00 | 16'(round);
+      bit pass = (old_epoch[round] && !behind[round] && offsets[round] <= 1) ||
+                 (!old_epoch[round] && offsets[round] >= 2);
+      bit [1:0] epoch;
+      bit [1:0] planted_epoch;
+      int kept;
+      longint changed = -1;
+      longint far_changed = -1;
+      longint deadline;
+
+      // B IN INIT, A UP
+      wait_field(0, GFL_REG_LINK_STATUS, 32'h3, GFL_LINK_UP, 20000, "A UP before B's link soft reset");
+      env.read(0, GFL_REG_LINK_STATUS, status[0]);
+      epoch = status[0][GFL_LS_EPOCH_LSB+:2] + 2'd1;
+      hook.spoil_echo_inits = 1'b1;
+      reset_event();
+      link_soft_reset(1, 10);
+      wait_field(0, GFL_REG_LINK_STATUS, 32'h33, {26'd0, epoch, 2'd0, GFL_LINK_UP}, 20000,
+                 "A UP in a new session after B's link soft reset");
+      wait_far(16'hffff, 3000, "from A's STATUS with B in INIT");
+      expect_in_init(epoch, "before the rogue STATUS");
+      plant_ahead(hook, 16'h0fff, kept, planted_epoch);
+
+      // PINNED PAIR
+      hook.status_epoch = old_epoch[round] ? epoch : epoch + 2'd1;
+      hook.status_number = behind[round] ? (kept + 65535) % 65536 : old_epoch[round] ? (kept + 1) % 65536 : 7;
+      hook.status_masks = masks;
+      hook.arm_pin(epoch + 2'd1, offsets[round]);
+      link_soft_reset(0, 40);
+      deadline = env.cycle + 3000;
+      while ((hook.pin_cycle < 0 || env.cycle < hook.pin_cycle - 12) && env.cycle < deadline) env.clocks(1);
+      if (hook.pin_cycle < 0) begin
+        env.error($sformatf("round %0d: no INIT of epoch %0d and STATUS pair was formed", round, epoch + 2'd1));
+        break;
+      end
+      env.read(1, GFL_REG_LINK_STATUS, status[1]);
+      if (status[1][GFL_LS_PEER_EPOCH_LSB+:2] != epoch) begin
+        env.error($sformatf("round %0d: B's LINK_STATUS 0x%03h before the pinned INIT, epoch %0d already stored, the case was not reached",
+                            round, status[1][10:0], status[1][GFL_LS_PEER_EPOCH_LSB+:2]));
+      end
+
+      // Epoch and FAR_LANES at B, read in turn
+      while (env.cycle < hook.pin_cycle + 100) begin
+        gfl_apb_req req = env.apb[1].post(1'b0, GFL_REG_LINK_STATUS, 0);
+        gfl_apb_req far_req = env.apb[1].post(1'b0, GFL_REG_FAR_LANES, 0);
+        env.apb[1].wait_done(far_req);
+        if (changed < 0 && req.rdata[GFL_LS_PEER_EPOCH_LSB+:2] == epoch + 2'd1) changed = req.setup_cycle;
+        if (far_changed < 0 && far_req.rdata[15:0] != 16'h0fff) far_changed = far_req.setup_cycle;
+      end
+      env.clocks(200);
+
+      // OUTCOME
+      env.read(1, GFL_REG_LINK_STATUS, status[1]);
+      env.read(1, GFL_REG_FAR_LANES, status[0]);
+      $display("INFO round %0d: STATUS %0d of the %s epoch %0d cycles after the INIT, B's epoch changed by %0d and FAR_LANES by %0d cycles after the pin, FAR_LANES 0x%04h",
+               round, hook.status_number, old_epoch[round] ? "old" : "new", offsets[round],
+               changed < 0 ? -1 : changed - hook.pin_cycle, far_changed < 0 ? -1 : far_changed - hook.pin_cycle,
+               status[0][15:0]);
+      if (env.lanes[0][hook.init_lane].pin_cw >= 0 || hook.status_lane < 0 || env.lanes[0][hook.status_lane].pin_cw >= 0) begin
+        env.error($sformatf("round %0d: the pinned codewords did not both reach B", round));
+      end
+      if (changed < hook.pin_cycle) begin
+        env.error($sformatf("round %0d: B's stored epoch did not change to %0d by the pinned INIT (LINK_STATUS 0x%03h)",
+                            round, epoch + 2'd1, status[1][10:0]));
+      end
+      if (status[0][15:0] != (pass ? masks : 16'h0fff)) begin
+        env.error($sformatf("round %0d: B's FAR_LANES 0x%04h after STATUS %0d of epoch %0d taken %0d cycles after the INIT of epoch %0d, kept number %0d, 0x%04h expected",
+                            round, status[0][15:0], hook.status_number, hook.status_epoch, offsets[round], epoch + 2'd1,
+                            kept, pass ? masks : 16'h0fff));
+      end
+      $display("INFO round %0d: %0d codewords spoiled around the pair", round, hook.spoiled_around);
+      hook.spoiled_around = 0;
+    end
+
+    hook.spoil_echo_inits = 1'b0;
+    wait_back_up(20000);
+    start_traffic(1000, 1000);
+    finish_traffic(1'b0, 100000);
+    env.compare(0, "CNT_REINIT", env.link_count[0][12], 2 * rounds, 2 * rounds);
+    env.compare(1, "CNT_REINIT", env.link_count[1][12], rounds, rounds);
+    expect_no_stale();
+  endtask
+
+  // STATUS NUMBER IN THE UPPER HALF
+  // A rogue STATUS of A's epoch numbered 32766 past A's newest is kept at B,
+  // so A's own later STATUS are refused while number 0 lies ahead of the
+  // kept one. Full traffic puts other flits beside every STATUS copy in the
+  // RX merge, and none of them may move FAR_LANES.
+  task test_status_upper_half();
+    gfl_hook_rogue hook = new(0, GFL_ROGUE_STATUS);
+    bit [15:0] planted = 16'h7fff;
+    bit [31:0] status;
+    int newest;
+    int number;
+    longint since;
+    env.watchdog_limit = 100000;
+    set_delay(80);
+    hook.spacing = 0;
+    env.hook = hook;
+    full_load();
+    env.source[0].gap_pct = 40;
+    env.bring_up();
+    env.clear_counters();
+    unanchor();
+    start_traffic(64'd1 << 40, 64'd1 << 40);
+    env.clocks(1000);
+    newest = hook.last_status(env.model[0]);
+    if (newest < 3) env.error($sformatf("A's newest STATUS is %0d, the case needs 3 or more", newest));
+
+    // One short of the farthest number the rule still takes, in case B has
+    // not yet taken A's newest
+    env.read(0, GFL_REG_LINK_STATUS, status);
+    number = (newest + 32766) % 65536;
+    plant_status(hook, number, status[GFL_LS_EPOCH_LSB+:2], planted);
+    wait_far(planted, 1000, $sformatf("the masks of rogue STATUS %0d", number));
+    since = env.cycle;
+    hold_far(planted, 5000, "with A's own STATUS and traffic arriving");
+    expect_older_status(since, number, "with number 0 ahead of the kept one");
+
+    stop_traffic();
+    finish_traffic(1'b0, 100000);
+    for (int id = 0; id < 2; id++) begin
+      env.compare(id, "CNT_REINIT", env.link_count[id][12], 0, 0);
+      env.compare(id, "CNT_ACK_ERR", env.link_count[id][11], 0, 0);
+      env.compare(id, "CNT_CRC_ERR", env.link_count[id][7], 0, 0);
+    end
     expect_no_stale();
   endtask
 
