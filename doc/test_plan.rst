@@ -30,7 +30,10 @@ are these:
   to 48 beats, regrouped at a bit offset, with its own valid pattern. It
   injects random and burst symbol errors, makes chosen codewords
   uncorrectable, drops and restores a lane, and keeps a record of every
-  codeword it corrupted, by lane and codeword count.
+  codeword it corrupted, by lane and codeword count. For the lock tests it
+  can also invert the pattern of the next markers, make a run of codewords
+  from the first after a marker uncorrectable, and pin the last beat of a
+  chosen codeword and the beat after it to given cycles.
 * A reference lane decoder per TX lane decodes every beat the PHY took
   independently of the RTL. It checks marker places and contents, parity with
   a C RS codec, the lane field and its count, every CRC with zlib and every
@@ -677,6 +680,79 @@ the chain. The files are grouped by what their tests check:
        resets of B's lane 4
      - one irq pulse for every event, at least one write meeting its event
        in each part
+   * - top_irq_w1c_last_bit
+     - 3
+     - NOBEAT_TIMEOUT 256, B's LANE_IRQ_ENABLE holding only the lost-lock
+       bits of lanes 4 and 5, IRQ_ENABLE 0x04, no traffic. Lane 4 loses
+       lock by silence, then lane 5's RX beats stop, and a W1C write of lane
+       4's bit alone takes effect one cycle before, in and one cycle after
+       the cycle that sets lane 5's bit, then a write of both bits in that
+       cycle. The two delays (last valid beat to irq, W1C write to irq) are
+       measured on lane 4 first
+     - irq low for exactly one cycle in the first round and never in the
+       others, IRQ_STATUS bit 2 and lane 5's lost-lock bit set and lane
+       4's clear after every round
+   * - top_lock_loss_bad
+     - 3
+     - LOSS_BAD 4, HEALTH_WINDOW 32, traffic both ways, B's LANE_IRQ_ENABLE
+       holding only lane 3's lost-lock bit, IRQ_ENABLE 0x04. Three markers
+       of A's lane 3 inverted on their way to B, then after a good marker
+       four more
+     - after three: lane locked, irq low, LANE_IRQ_STATUS clear. After
+       four: irq rising after the fourth marker reached B and within 64
+       cycles of it, exactly the lost-lock and health bits, W1C of the
+       lost-lock bit dropping irq and bit 2, irq low through the relock
+       and the health return (lock gained and health bits set), FAR_LANES
+       at A locked and healthy again, LANE_TX_DATA of lane 3 counting
+       again, LANE_CNT_LOCK_LOSS one on that lane alone, LANE_CNT_UNCORR
+       zero, every flit delivered once, CNT_ACK_TIMEOUT, CNT_CRC_ERR and
+       CNT_REINIT zero
+   * - top_lock_loss_uncorr
+     - 3
+     - as top_lock_loss_bad with LOSS_UNCORR 5 and HEALTH_UNCORR 255, and
+       runs of four and then five uncorrectable codewords on A's lane 3,
+       each starting at the codeword after a marker
+     - as top_lock_loss_bad, with irq within 400 cycles of the fifth
+       codeword, UNCORR set in IRQ_STATUS and B's LANE_CNT_UNCORR of lane 3
+       nine, as the model counts
+   * - top_status_epoch_edge
+     - 3
+     - lane delay 80, INIT_GUARD 1000, INIT_PERIOD 256. Nine rounds of: B
+       held in INIT holding A's epoch as in top_status_forget_in_init, a
+       rogue STATUS number kept at B, a link soft reset of A, and the first
+       INIT of A's new epoch that reaches B lined up with a rogue STATUS on
+       another lane in slot 0 of its codeword, arriving 0, 1, 2 or 3 cycles
+       after the INIT. The STATUS is of the old epoch, one ahead of or one
+       behind the kept number, or of the new epoch
+     - B's stored epoch still the old one just before the pinned INIT and
+       new after it, FAR_LANES showing the STATUS masks exactly when the
+       old epoch and the kept number pass it (0 and 1 cycles after the
+       INIT) or the new epoch with no number kept does (2 and 3 cycles),
+       and the kept number's masks otherwise, CNT_REINIT 18 at A and 9 at
+       B, CNT_STALE zero
+   * - top_status_upper_half
+     - 3
+     - lane delay 80, B's client at full load and A's source idle in 40%
+       of cycles, a rogue STATUS of A's epoch numbered 32766 past A's
+       newest with masks 0x7fff, so that number 0 lies ahead of the kept
+       number and A's own STATUS behind it
+     - FAR_LANES at B 0x7fff for 5,000 cycles while A's own STATUS arrive
+       beside DATA in the RX merge, at least two of them refused, every
+       flit delivered once, CNT_REINIT, CNT_ACK_ERR, CNT_CRC_ERR and
+       CNT_STALE zero
+
+The ports do not show the cycle in which a flit is taken.
+top_status_epoch_edge therefore lines the INIT and the STATUS up at the RX
+port, in slot 0 of codewords on two lanes whose last beat and next beat are
+pinned, with every other codeword that would reach B around them spoiled, and
+takes two such flits to be taken after the same delay. Its offsets of 0 to 3
+cycles are offsets at the port under that assumption. On seed 1 the delay
+from the port to B's LINK_STATUS varied from 18 to 28 cycles between rounds,
+so the assumption does not hold as the test stands, and the test is a known
+failure (README, Known issues).
+top_irq_w1c_last_bit times its writes from two delays it measures itself,
+and the first round, in which irq must fall for exactly one cycle, shows that
+the measured delays hold.
 
 The release column gives the release whose feature or target the test
 proves. Every test in the table is in the suite (dv/tb/tests.mk) and runs on
@@ -2113,12 +2189,25 @@ were run on 5 candidates each and survived them.
 Every chosen test also killed its row on seed 2, apart from M38, and the
 four newly chosen tests (top_cover_init_reorder, top_rx_queue_stress,
 top_irq_errors and top_health_remove_on_irq) passed with +mutant=0 on seeds 1
-and 2. M38 is killed on seed 1 only. top_status_order fails on it at cycle
-43,756 on seed 1 but passes on seed 2 (87,886 cycles), and
-top_rogue_window_error fails on seed 1 at 48.4 s, where the test could place
-only 3 of its 4 rogue flits, and passes on seed 2. No other candidate kills
-it, so the row keeps top_status_order, which kills it on the seed CI runs,
-and the seed dependence is a listed weakness.
+and 2. In that timing run top_status_order failed on M38 at cycle 43,756 on
+seed 1 but passed on seed 2 (87,886 cycles), and top_rogue_window_error
+failed on seed 1 only.
+
+M38 lets pass_second through without a second STATUS, so B can keep the
+number field of a flit that is not a STATUS. DATA, NULL and INIT carry 0 in
+those bits in our tests, so the kept number falls to 0 and a STATUS more than
+32767 past 0 is refused. A STATUS that the rule takes only because it lies
+just under 32768 past the kept number therefore shows the fault at the ports
+on any seed. top_status_upper_half plants a STATUS 32766 past A's newest,
+which the rule takes and the mutant refuses, and it is now the row's test.
+We ran it on a schema build of the gfl_rx_extract rows, calling the
+testbench directly. With +mutant=38 it fails at cycle 41 on seeds 1 and 2,
+where the extractor checker's a_status_kept sees the kept number taken
+without a STATUS, as every top-level test now does (top_traffic_pam4x8 fails
+there too on both seeds). With +verilator+error+limit+1000000, so that the
+assertion does not end the run, it fails at the ports on both seeds: B's
+FAR_LANES never shows the planted masks. With +mutant=0 it passes on seeds 1
+and 2.
 
 .. list-table::
    :header-rows: 1
@@ -2274,10 +2363,11 @@ and the seed dependence is a listed weakness.
    * - M38
      - top_status_order
      - 59.07
-     - same
-     - 59.07
-     - 43756
-     - FAR_LANES read with the masks of no STATUS received
+     - top_status_upper_half
+     - 0.06
+     - 41
+     - a_status_kept (extractor checker), then FAR_LANES without the
+       planted masks at the ports
    * - M39
      - top_health_corrected
      - 7.60
