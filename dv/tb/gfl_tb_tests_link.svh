@@ -107,7 +107,9 @@ class gfl_hook_status_pin extends gfl_hook_rogue;
       if (!gfl_rogue_lane::replace(lane, 0, gfl_rogue_lane::flit_of(rogue))) return 1'b0;
       flits[first].crc_ok = 1'b0;
       status_lane = lane.lane;
-      pin_cycle = env.cycle + lane.total_delay() + 60;
+      // Hold both last beats long enough for a spoiled codeword ahead of
+      // them to leave its decoder, which would otherwise delay one of them
+      pin_cycle = env.cycle + lane.total_delay() + 150;
       env.lanes[dir][init_lane].pin_cycle = pin_cycle;
       lane.pin_cw = lane.cur_cw_id;
       lane.pin_cycle = pin_cycle + offset;
@@ -552,10 +554,13 @@ class gfl_link_tests extends gfl_rogue_far_tests;
     bit behind[9] = '{0, 0, 0, 0, 1, 0, 0, 0, 0};
     int rounds = 9;
     bit [31:0] status[2];
+    longint delay_low = -1;
+    longint delay_high = -1;
     env.watchdog_limit = 200000;
     env.init_guard = 1000;
     env.init_period = 256;
     env.health_uncorr = 255;
+    env.loss_uncorr = 255;
     set_delay(80);
     hook.spacing = 0;
     env.hook = hook;
@@ -636,6 +641,15 @@ class gfl_link_tests extends gfl_rogue_far_tests;
       end
       $display("INFO round %0d: %0d codewords spoiled around the pair", round, hook.spoiled_around);
       hook.spoiled_around = 0;
+      if (changed >= 0 && (delay_low < 0 || changed - hook.pin_cycle < delay_low)) delay_low = changed - hook.pin_cycle;
+      if (changed >= 0 && changed - hook.pin_cycle > delay_high) delay_high = changed - hook.pin_cycle;
+    end
+
+    // Reads every 4 cycles leave 3 cycles of spread between rounds
+    $display("INFO B's epoch changed %0d to %0d cycles after the pinned beat", delay_low, delay_high);
+    if (delay_high - delay_low > 3) begin
+      env.error($sformatf("B's epoch changed %0d to %0d cycles after the pinned beat, so the delay from the port varies and the offsets are not exact",
+                          delay_low, delay_high));
     end
 
     hook.spoil_echo_inits = 1'b0;
