@@ -722,14 +722,15 @@ the chain. The files are grouped by what their tests check:
        rogue STATUS number kept at B, a link soft reset of A, and the first
        INIT of A's new epoch that reaches B lined up with a rogue STATUS on
        another lane in slot 0 of its codeword, arriving 0, 1, 2 or 3 cycles
-       after the INIT. The STATUS is of the old epoch, one ahead of or one
+       after the INIT (LOSS_UNCORR 255 for the spoiled codewords). The STATUS is of the old epoch, one ahead of or one
        behind the kept number, or of the new epoch
      - B's stored epoch still the old one just before the pinned INIT and
        new after it, FAR_LANES showing the STATUS masks exactly when the
        old epoch and the kept number pass it (0 and 1 cycles after the
        INIT) or the new epoch with no number kept does (2 and 3 cycles),
-       and the kept number's masks otherwise, CNT_REINIT 18 at A and 9 at
-       B, CNT_STALE zero
+       and the kept number's masks otherwise, the same delay from the
+       pinned beat to B's epoch change in every round, CNT_REINIT 18 at A
+       and 9 at B, CNT_STALE zero
    * - top_status_upper_half
      - 3
      - lane delay 80, B's client at full load and A's source idle in 40%
@@ -746,10 +747,11 @@ top_status_epoch_edge therefore lines the INIT and the STATUS up at the RX
 port, in slot 0 of codewords on two lanes whose last beat and next beat are
 pinned, with every other codeword that would reach B around them spoiled, and
 takes two such flits to be taken after the same delay. Its offsets of 0 to 3
-cycles are offsets at the port under that assumption. On seed 1 the delay
-from the port to B's LINK_STATUS varied from 18 to 28 cycles between rounds,
-so the assumption does not hold as the test stands, and the test is a known
-failure (README, Known issues).
+cycles are offsets at the port under that assumption. The pinned beats are
+held 150 cycles, so that no spoiled codeword is still in a pinned lane's
+decoder, and the test fails when the delay from the pinned beat to B's
+LINK_STATUS differs between rounds by more than the 4 cycles between reads.
+On seed 1 it was 18 cycles in every round.
 top_irq_w1c_last_bit times its writes from two delays it measures itself,
 and the first round, in which irq must fall for exactly one cycle, shows that
 the measured delays hold.

@@ -120,7 +120,7 @@ test, Verilator 5.052), except where the row says otherwise.
 | CPU time of top_goodput (about 221,000 cycles), coverage build | reported only | 367 s, against 1,686 s of wall time in the CI run before the simulation changes, with the same goodput figures | make test (top_goodput) |
 | CPU time of top_goodput_rt1 and top_latency, coverage build | reported only | 239 s and 135 s | make test (top_goodput_rt1, top_latency) |
 | CPU time of top_rogue_stale, top_status_forget, top_status_forget_in_init and top_link_down_timeout, coverage build, seed 1, outside a .ci/run | reported only | 17 s, 47 s, 16 s and 9 s | make test (top_rogue_stale, top_status_forget, top_status_forget_in_init, top_link_down_timeout) |
-| CPU time of top_lock_loss_bad, top_lock_loss_uncorr, top_irq_w1c_last_bit, top_status_upper_half and top_status_epoch_edge, coverage build, seed 1, outside a .ci/run, on a machine at a load of about 30 | reported only | 13 s, 9 s, 9 s, 10 s and 57 s | make top_lock_loss_bad top_lock_loss_uncorr top_irq_w1c_last_bit top_status_upper_half top_status_epoch_edge |
+| CPU time of top_lock_loss_bad, top_lock_loss_uncorr, top_irq_w1c_last_bit, top_status_upper_half and top_status_epoch_edge, coverage build, seed 1, outside a .ci/run, on a machine at a load of about 30 | reported only | 13 s, 9 s, 9 s, 10 s and 107 s (39,725 cycles, 57 s for the version with the shorter hold). top_traffic_pam4x8 took 9 s beside the first four, and 27 s in a later run in which the lost-lock tests and top_status_upper_half took 27 to 32 s, so the load moves these figures by a factor of up to three | make top_lock_loss_bad top_lock_loss_uncorr top_irq_w1c_last_bit top_status_upper_half top_status_epoch_edge |
 | top-level testbench build with coverage, one compiler job | reported only | 14 min 53 s wall and 13.2 CPU-minutes, two of the eight -O0 groups compiled beside it and not counted, on a machine with a load of about 15 | make build/tb/Vtb_top TOP_BUILD_JOBS=1 |
 | line and branch coverage of the RTL, block | 90% | lines 1136 of 1136 (100%), branches 572 of 578 (99.0%) | make coverage |
 | cover points and bins of the test plan | all hit | 339 of 339 | make coverage |
@@ -379,4 +379,4 @@ checked which delays those arcs get at BC.
 - top_irq_w1c_meet sees a W1C write meet its event only through irq, with one cause enabled and writes every two cycles. top_irq_w1c_last_bit places a write of the last enabled lane bit on the cycle in which another lane's lost-lock bit sets, but it times the write from delays it measures on the ports itself, because the specification does not fix the delay from the last valid beat to the loss of lock. The cover probe's meet_w1c point still treats IRQ_STATUS bit 2 as a W1C event bit of release 2.0.
 - top_lock_loss_bad and top_lock_loss_uncorr check that the lane loses lock after the last spoiled marker or uncorrectable codeword reaches B and within 64 or 400 cycles of it, not to the cycle, because the specification does not fix the aligner's and decoder's delays. Through the loss they check delivery, the lock, error and re-initialization counters and the lane's uncorrectable count, but not CNT_LOST, CNT_DUP or the NAK and replay counters, which the reference model predicts only when no lane loses lock under traffic.
 - The forgetting of the kept STATUS number is shown at the ports by top_status_forget and top_status_forget_in_init, but only well away from the INIT_GUARD + 1 boundary (no lane of B locked for about 760 and 5,300 cycles against 3,001), which the link control checker checks to the cycle, as the extractor checker checks the kept number against a shadow of the rule (a_status_kept).
-- top_status_epoch_edge fails and is listed in dv/known_failures.txt, and its result does not show a design fault. It lines a STATUS up with the INIT that changes B's stored peer epoch at B's RX port, both in slot 0 of codewords whose last beats are pinned, and takes the two flits to be taken after the same delay. On seed 1 the STATUS is judged against the old epoch and the number kept before at 0 and 1 cycles after the INIT, as the STATUS number rule says, and still at 2 cycles (rounds 5 and 6). At 3 cycles a new-epoch STATUS is taken (round 7) but so is an old-epoch one (round 8), which no single delay explains. B's epoch showed 18 to 28 cycles after the pinned beat, 28 in the rounds that spoiled 30 codewords around the pair and 18 or 23 in those that spoiled 22, so the delay from the port varies, probably because a spoiled codeword ahead of a pinned one is still in its decoder. a_status_kept never fires. The next step is a longer hold of the pinned beats, so that no spoiled codeword is still in a decoder, with a check that the delay is the same in every round.
+- top_status_epoch_edge shows the STATUS number rule at the epoch change only at B's RX port. It lines a STATUS up with the INIT that changes B's stored peer epoch, both in slot 0 of codewords whose last beats are pinned, and takes the two flits to be taken after the same delay, which the ports cannot show. With the pinned beats held 60 cycles the delay from the port to B's LINK_STATUS varied from 18 to 28 cycles between rounds, because a spoiled codeword could still be in a pinned lane's decoder, and the rounds at 2 and 3 cycles disagreed with the rule. Held 150 cycles, the delay was 18 cycles in all nine rounds on seed 1, the test checks that it does not vary, and every round follows the rule (old epoch and kept number at 0 and 1 cycles, new epoch and no kept number at 2 and 3).
