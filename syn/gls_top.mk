@@ -47,8 +47,13 @@ GLS_TOP_CELLS = $(foreach family,$(GLS_TOP_FAMILIES),$(wildcard $(GLS_TOP_STDCEL
 # Verilated once per instance, the netlists of every unit at eight lanes would
 # need several times the memory of the machine, so each is a library.
 GLS_TOP_VFLAGS = $(filter-out --coverage-%,$(VFLAGS)) --timescale 1ps/1ps
+
+# A library is compiled at -O0 in GLS_TOP_LIB_GROUPS files, one after the
+# other. At -O1 in one file, as --build-jobs 1 gives, the C++ of the 26,000
+# cells of gfl_rs_ribm took about 12 minutes, and that file grows with the netlist.
+GLS_TOP_LIB_GROUPS ?= 8
 GLS_TOP_LIB_VFLAGS = --cc --build -O2 -Wno-fatal --x-initial unique --x-assign unique --timescale 1ps/1ps \
-	$(addprefix -MAKEFLAGS ,$(VMAKEFLAGS))
+	--output-groups $(GLS_TOP_LIB_GROUPS) -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0
 GLS_TOP_GATE_NAMES = $(patsubst %,%_gates,$(filter-out gfl_fec_enc,$(GLS_TOP_UNITS))) \
 	$(if $(filter gfl_fec_enc,$(GLS_TOP_UNITS)),$(foreach lane,0 $(SYN_FEC_LANES),gfl_fec_enc_lane$(lane)_gates))
 GLS_TOP_LIBS = $(patsubst %,$(GLS_TOP_GATES)/%.done,$(GLS_TOP_GATE_NAMES))
