@@ -49,8 +49,8 @@ GLS_TOP_CELLS = $(foreach family,$(GLS_TOP_FAMILIES),$(wildcard $(GLS_TOP_STDCEL
 GLS_TOP_VFLAGS = $(filter-out --coverage-%,$(VFLAGS)) --timescale 1ps/1ps
 
 # A library is compiled at -O0 in GLS_TOP_LIB_GROUPS files, one after the
-# other. At -O1 in one file, as --build-jobs 1 gives, the C++ of the 26,000
-# cells of gfl_rs_ribm took about 12 minutes, and that file grows with the netlist.
+# other. At -O1 in one file, as --build-jobs 1 gives, the C++ of gfl_rs_ribm
+# (26,000 cells) took about 12 minutes, and that file grows with the netlist.
 GLS_TOP_LIB_GROUPS ?= 8
 GLS_TOP_LIB_VFLAGS = --cc --build -O2 -Wno-fatal --x-initial unique --x-assign unique --timescale 1ps/1ps \
 	--output-groups $(GLS_TOP_LIB_GROUPS) -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0
