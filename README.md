@@ -351,11 +351,11 @@ be built in the time we had (syn/README.rst, Top-level test on netlists).
 
 We have since synthesized gfl_rs_ribm, gfl_rs_forney and gfl_rx_extract (at
 eight lanes, 212,769 cells) on the present RTL, with the five units above.
-The libraries are now compiled at -O0 in up to eight files, which built the
-gfl_rs_ribm library in 90 s at 503 MB and gfl_rs_forney in 148 s at 788 MB.
-The other libraries and the testbench waited for memory beside the layout
-runs, so the test has not yet run with these three units as gates
-(syn/README.rst, Whole decoder and extractor).
+The libraries are now compiled at -O0 in up to eight files, and each of the
+seven took 65 s to 148 s and at most 788 MB (gfl_rs_forney). They waited for
+memory beside the layout runs, and the testbench could not be built after
+them in the time we had, so the test has not yet run with these three units
+as gates (syn/README.rst, Whole decoder and extractor).
 
 The combinational cells are the platform's models. The two flop cells that
 synthesis uses come from syn/models/asap7_flops.v, because the platform's UDP
@@ -384,7 +384,7 @@ checked which delays those arcs get at BC.
 - M38 (an OR in place of the AND in gfl_rx_check's pass_second) is killed on seed 1 only. top_status_order fails on it at cycle 43,756 on seed 1 and passes on seed 2, and the only other candidate that fails on it, top_rogue_window_error, also passes on seed 2. CI runs seed 1, so make mutants counts the row as killed, but none of its 21 candidate tests kills it on both seeds.
 - gfl_top at eight lanes is synthesized from unit netlists (`make synth-full`), so nothing is optimized across unit boundaries, and it is timed before placement only.
 - Layout: gfl_link_ctrl, gfl_rs_roots, gfl_rs_syndrome, gfl_regs, gfl_rx_health and gfl_align are routed and pass under the present SDC, with recovery and removal checked. gfl_rs_ribm passed only under the earlier SDC, which cut rst_n. gfl_fec_enc (two attempts, best 9,933 violations after one detailed routing pass) is a listed miss, and gfl_regs routes on its third attempt. gfl_rs_forney, the units above 40,000 cells and all sub-blocks of the sprayer, the extractor and the replay buffer except gfl_rx_health are not laid out (see Layout). `make gls-gfl_rx_health` passes on its routed netlist of the release RTL, on the RTL and the netlist (605 cycles each, seed 1). gfl_regs was laid out on the RTL before the last changes of the third release (gfl_regs_events split out of gfl_regs, the corrected-symbol count narrowed to four bits), and has not been laid out again on it.
-- `make gls-top` has run with five units as gates (gfl_link_ctrl, gfl_regs, gfl_align, gfl_rs_syndrome and gfl_rs_roots). gfl_spray, gfl_rx_extract, gfl_replay, gfl_reseq, gfl_fec_enc, gfl_rs_ribm and gfl_rs_forney have not yet run as gates in it, although the target swaps them by default. The netlists of gfl_rs_ribm, gfl_rs_forney and gfl_rx_extract are synthesized on the present RTL and the libraries of the four decoder sub-blocks are built, but the other libraries and the testbench were not, because the machine seldom had 8 GB of memory free beside the layout runs. The gfl_rx_extract library is expected to need 2 to 6 GB and has not been measured. gfl_spray, gfl_replay, gfl_reseq and gfl_fec_enc were not synthesized for it, because their RTL is being restructured. tb_top fixes eight lanes, so a run at fewer lanes would need a lane parameter in tb_top. The unit wrappers pass inputs to the gates 1 fs late, which orders the library calls after the RTL flops of the same edge and is not a timing check. The two flop cell models are our own (syn/models/asap7_flops.v), because the platform's UDP flops race the RTL in Verilator.
+- `make gls-top` has run with five units as gates (gfl_link_ctrl, gfl_regs, gfl_align, gfl_rs_syndrome and gfl_rs_roots). gfl_spray, gfl_rx_extract, gfl_replay, gfl_reseq, gfl_fec_enc, gfl_rs_ribm and gfl_rs_forney have not yet run as gates in it, although the target swaps them by default. The netlists of gfl_rs_ribm, gfl_rs_forney and gfl_rx_extract are synthesized on the present RTL and the libraries of gfl_rs_ribm, gfl_rs_forney and the five units above are built, but the testbench was not, because the machine seldom had 8 GB of memory free beside the layout runs and the libraries were ready too late for its hour-long build. The gfl_rx_extract library is expected to need 2 to 6 GB and has not been measured. gfl_spray, gfl_replay, gfl_reseq and gfl_fec_enc were not synthesized for it, because their RTL is being restructured. tb_top fixes eight lanes, so a run at fewer lanes would need a lane parameter in tb_top. The unit wrappers pass inputs to the gates 1 fs late, which orders the library calls after the RTL flops of the same edge and is not a timing check. The two flop cell models are our own (syn/models/asap7_flops.v), because the platform's UDP flops race the RTL in Verilator.
 - The PROTOCOL cause is raised in top_irq_errors by a test hook that adds a valid codeword onto the one carrying a chosen flit, so the far RX takes a well-formed replay 1536 numbers ahead of E, or the same flit with an ack past its N-1. The lane model has no hook of its own for this.
 - top_irq_w1c_meet sees a W1C write meet its event only through irq, with one cause enabled and writes every two cycles. A write that clears the last enabled lane bit while a lane event sets another is not arranged. The cover probe's meet_w1c point still treats IRQ_STATUS bit 2 as a W1C event bit of release 2.0.
 - The lost-lock bits of LANE_IRQ_STATUS are checked at the ports after lane soft resets (top_irq_link_lane), a cut TX lane (top_health_remove_on_irq) and NOBEAT_TIMEOUT (top_status_forget). No test reads them after a loss of lock by LOSS_BAD missing markers or by LOSS_UNCORR uncorrectable codewords.
