@@ -351,8 +351,8 @@ be built in the time we had (syn/README.rst, Top-level test on netlists).
 
 We have since synthesized gfl_rs_ribm, gfl_rs_forney and gfl_rx_extract (at
 eight lanes, 212,769 cells) on the present RTL, with the five units above.
-The libraries are now compiled at -O0 in up to eight files, and each of the
-seven took 65 s to 148 s and at most 788 MB (gfl_rs_forney). They waited for
+The libraries are now compiled at -O0 in up to eight files. The five built
+that way took 65 s to 148 s each and at most 788 MB (gfl_rs_forney). They waited for
 memory beside the layout runs, and the testbench could not be built after
 them in the time we had, so the test has not yet run with these three units
 as gates (syn/README.rst, Whole decoder and extractor).
