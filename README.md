@@ -128,7 +128,7 @@ test, Verilator 5.052), except where the row says otherwise.
 | mutants of the units tested at the top level, one schema build | all killed or waived | 26 killed, each by its table test alone (M21 by top_nak_period_start, M38 on seed 1 only), 2 proved equivalent by eqy (M26, M32), no survivor | make mutants JOBS=2 |
 | make mutants from an empty build folder, 2 jobs, on a machine loaded by other builds | reported only | 25 min 58 s wall and 25.3 CPU-minutes, against 22 min 36 s and 29.2 CPU-minutes before each row was given its fastest killing test. The schema build took 1,424 s of it (1,159 s before, under less load), and the schema runs took 132 s of wall time and 168 CPU-s (196 s of wall time before) | make mutants JOBS=2 TOP_BUILD_JOBS=2 |
 | top_traffic_pam4x8 (seed 1, 10,507 cycles) with gfl_link_ctrl, gfl_regs, gfl_align, gfl_rs_syndrome and gfl_rs_roots as synthesized netlists in both gfl_top, outside a .ci/run | pass, log as on RTL | pass, log the same as the RTL run apart from timing lines, 28 s run | make gls-top |
-| the same with gfl_rs_ribm, gfl_rs_forney and gfl_rx_extract added as netlists | pass, log as on RTL | not run, their libraries and the testbench not built for lack of free memory (Known issues) | make gls-top |
+| the same with gfl_rs_ribm, gfl_rs_forney and gfl_rx_extract added as netlists | pass, log as on RTL | not run, the libraries built but the testbench not, for lack of free memory (Known issues) | make gls-top |
 | protocol models | no error | link: 1.69 M and 3.91 M states to depth 20 in two runs, replay pipeline: 895,004 states, full, in about 180 s | make model (run once, not in CI) |
 
 The goodput spread over seeds 1 to 3 is in doc/test_plan.rst. Seed 1 is the
@@ -351,8 +351,10 @@ be built in the time we had (syn/README.rst, Top-level test on netlists).
 
 We have since synthesized gfl_rs_ribm, gfl_rs_forney and gfl_rx_extract (at
 eight lanes, 212,769 cells) on the present RTL, with the five units above.
-The libraries are now compiled at -O0 in up to eight files. The five built
-that way took 65 s to 148 s each and at most 788 MB (gfl_rs_forney). They waited for
+The libraries are now compiled at -O0 in up to eight files. The five small
+ones built that way took 65 s to 148 s each and at most 788 MB
+(gfl_rs_forney), and gfl_rx_extract at eight lanes took 28 min 49 s at
+3.7 GB. They waited for
 memory beside the layout runs, and the testbench could not be built after
 them in the time we had, so the test has not yet run with these three units
 as gates (syn/README.rst, Whole decoder and extractor).
@@ -384,7 +386,7 @@ checked which delays those arcs get at BC.
 - M38 (an OR in place of the AND in gfl_rx_check's pass_second) is killed on seed 1 only. top_status_order fails on it at cycle 43,756 on seed 1 and passes on seed 2, and the only other candidate that fails on it, top_rogue_window_error, also passes on seed 2. CI runs seed 1, so make mutants counts the row as killed, but none of its 21 candidate tests kills it on both seeds.
 - gfl_top at eight lanes is synthesized from unit netlists (`make synth-full`), so nothing is optimized across unit boundaries, and it is timed before placement only.
 - Layout: gfl_link_ctrl, gfl_rs_roots, gfl_rs_syndrome, gfl_regs, gfl_rx_health and gfl_align are routed and pass under the present SDC, with recovery and removal checked. gfl_rs_ribm passed only under the earlier SDC, which cut rst_n. gfl_fec_enc (two attempts, best 9,933 violations after one detailed routing pass) is a listed miss, and gfl_regs routes on its third attempt. gfl_rs_forney, the units above 40,000 cells and all sub-blocks of the sprayer, the extractor and the replay buffer except gfl_rx_health are not laid out (see Layout). `make gls-gfl_rx_health` passes on its routed netlist of the release RTL, on the RTL and the netlist (605 cycles each, seed 1). gfl_regs was laid out on the RTL before the last changes of the third release (gfl_regs_events split out of gfl_regs, the corrected-symbol count narrowed to four bits), and has not been laid out again on it.
-- `make gls-top` has run with five units as gates (gfl_link_ctrl, gfl_regs, gfl_align, gfl_rs_syndrome and gfl_rs_roots). gfl_spray, gfl_rx_extract, gfl_replay, gfl_reseq, gfl_fec_enc, gfl_rs_ribm and gfl_rs_forney have not yet run as gates in it, although the target swaps them by default. The netlists of gfl_rs_ribm, gfl_rs_forney and gfl_rx_extract are synthesized on the present RTL and the libraries of gfl_rs_ribm, gfl_rs_forney and the five units above are built, but the testbench was not, because the machine seldom had 8 GB of memory free beside the layout runs and the libraries were ready too late for its hour-long build. The gfl_rx_extract library is expected to need 2 to 6 GB and has not been measured. gfl_spray, gfl_replay, gfl_reseq and gfl_fec_enc were not synthesized for it, because their RTL is being restructured. tb_top fixes eight lanes, so a run at fewer lanes would need a lane parameter in tb_top. The unit wrappers pass inputs to the gates 1 fs late, which orders the library calls after the RTL flops of the same edge and is not a timing check. The two flop cell models are our own (syn/models/asap7_flops.v), because the platform's UDP flops race the RTL in Verilator.
+- `make gls-top` has run with five units as gates (gfl_link_ctrl, gfl_regs, gfl_align, gfl_rs_syndrome and gfl_rs_roots). gfl_spray, gfl_rx_extract, gfl_replay, gfl_reseq, gfl_fec_enc, gfl_rs_ribm and gfl_rs_forney have not yet run as gates in it, although the target swaps them by default. The netlists of gfl_rs_ribm, gfl_rs_forney and gfl_rx_extract are synthesized on the present RTL and all eight libraries are built (gfl_rx_extract at eight lanes in 28 min 49 s at 3.7 GB), but the testbench was not, because the machine seldom had 8 GB of memory free beside the layout runs and the libraries were ready too late for its hour-long build. gfl_spray, gfl_replay, gfl_reseq and gfl_fec_enc were not synthesized for it, because their RTL is being restructured. tb_top fixes eight lanes, so a run at fewer lanes would need a lane parameter in tb_top. The unit wrappers pass inputs to the gates 1 fs late, which orders the library calls after the RTL flops of the same edge and is not a timing check. The two flop cell models are our own (syn/models/asap7_flops.v), because the platform's UDP flops race the RTL in Verilator.
 - The PROTOCOL cause is raised in top_irq_errors by a test hook that adds a valid codeword onto the one carrying a chosen flit, so the far RX takes a well-formed replay 1536 numbers ahead of E, or the same flit with an ack past its N-1. The lane model has no hook of its own for this.
 - top_irq_w1c_meet sees a W1C write meet its event only through irq, with one cause enabled and writes every two cycles. A write that clears the last enabled lane bit while a lane event sets another is not arranged. The cover probe's meet_w1c point still treats IRQ_STATUS bit 2 as a W1C event bit of release 2.0.
 - The lost-lock bits of LANE_IRQ_STATUS are checked at the ports after lane soft resets (top_irq_link_lane), a cut TX lane (top_health_remove_on_irq) and NOBEAT_TIMEOUT (top_status_forget). No test reads them after a loss of lock by LOSS_BAD missing markers or by LOSS_UNCORR uncorrectable codewords.
