@@ -64,8 +64,7 @@ module tb_gls_reseq_bank;
         $display("TEST FAILED: rdata differs from the written word at cycle %0d", cycle);
         errors = errors + 1;
       end
-      fold_signature({{(SIGNATURE_IN_W - GFL_PAYLOAD_W - 1) {1'b0}}, wr_busy,
-                      rdata_defined ? rdata : {GFL_PAYLOAD_W{1'b0}}});
+      fold_signature({wr_busy, rdata_defined ? rdata : {GFL_PAYLOAD_W{1'b0}}});
 
       // Port 1 takes the write and the read when both ports hit the bank
       write_hit = 1'b0;
@@ -99,8 +98,8 @@ module tb_gls_reseq_bank;
   task drive_inputs;
     begin
       for (port = 0; port < PORTS; port = port + 1) begin
-        wr_index[port*GFL_WIN_IDX_W+:GFL_WIN_IDX_W] = {$random(seed)} % 64;
-        rd_index[port*GFL_WIN_IDX_W+:GFL_WIN_IDX_W] = {$random(seed)} % 64;
+        wr_index[port*GFL_WIN_IDX_W+:GFL_WIN_IDX_W]   = {$random(seed)} % 64;
+        rd_index[port*GFL_WIN_IDX_W+:GFL_WIN_IDX_W]   = {$random(seed)} % 64;
         wr_payload[port*GFL_PAYLOAD_W+:GFL_PAYLOAD_W] = {30{$random(seed)}};
       end
       wr_valid[0] = ({$random(seed)} % 2) == 0;

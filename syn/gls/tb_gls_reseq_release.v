@@ -84,7 +84,7 @@ module tb_gls_reseq_release;
         $display("TEST FAILED: output unknown %0s at cycle %0d (%b)", what, cycle, control_all);
         errors = errors + 1;
       end
-      fold_signature({{(SIGNATURE_IN_W - $bits(control_all)) {1'b0}}, control_all});
+      fold_signature(control_all);
       if (m_axis_tvalid === 1'b1 && m_axis_tready) begin
         beat_count = beat_count + 1;
         pair_count = pair_count + (m_axis_tuser[1] === 1'b1 ? 1 : 0);
@@ -108,7 +108,7 @@ module tb_gls_reseq_release;
       end
       if (lc_reinit_next || cfg_link_rst_set) begin
         flush_left = 2;
-        down_left = 8 + {$random(seed)} % 8;
+        down_left  = 8 + {$random(seed)} % 8;
       end
       if (down_left != 0) begin
         down_left = down_left - 1;
@@ -148,8 +148,9 @@ module tb_gls_reseq_release;
       errors = errors + 1;
     end
     if (errors == 0) begin
-      $display("TEST PASSED: gfl_reseq_release, %0d cycles, %0d beats, %0d with two flits, signature %h",
-               cycle, beat_count, pair_count, signature);
+      $display(
+          "TEST PASSED: gfl_reseq_release, %0d cycles, %0d beats, %0d with two flits, signature %h",
+          cycle, beat_count, pair_count, signature);
     end
     $finish;
   end
