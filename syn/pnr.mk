@@ -3,7 +3,8 @@
 # syn/pnr_sta.tcl extracts the routes and times both corners. Units run one
 # after another because a layout run holds several GB.
 PNR_BUILD = $(abspath $(BUILD))/pnr
-PNR_UNITS ?= gfl_link_ctrl gfl_align gfl_rs_roots gfl_rs_syndrome gfl_rs_ribm gfl_rx_health gfl_regs  # units with a completed layout run
+PNR_UNITS ?= gfl_link_ctrl gfl_align gfl_regs gfl_rs_syndrome gfl_rs_ribm gfl_rs_roots \
+	gfl_rx_lane gfl_rx_health gfl_reseq_release  # units with a completed layout run
 PNR_CORES ?= 2
 
 PNR_ORFS = env TMPDIR=/tmp TERM=xterm $(MAKE) -j1 --no-print-directory -C $(FLOW_HOME) \

@@ -151,7 +151,11 @@ RTL as it stood before the last design review fixes (design review rows 53 to
 corrected-symbol count to four bits, change which DATA flits take a lane mark
 in gfl_rx_check and how gfl_rx_health loads the lane ID and forms its healthy
 mask, and raise the reset STATUS_PERIOD. They move a few gates in gfl_regs,
-gfl_rs_dec and gfl_rx_extract, and the run was not repeated after them.
+gfl_rs_dec and gfl_rx_extract. Since then the ingress of the sprayer, the
+replay buffer and the resequencer have been split into sub-blocks and the
+counters of gfl_regs_events made instances of gfl_regs_counter, which change
+the structure but not the behaviour at the units' ports. The run was not
+repeated after these changes.
 
 | design | cells | flops | area um2 | worst slack ps | macros | target |
 | --- | --- | --- | --- | --- | --- | --- |
@@ -219,92 +223,109 @@ asynchronous rst_n of gfl_top keeps a false path.
 | unit | cells | unrouted | DRC | WC setup | WC hold | WC recovery | WC removal | BC setup | BC hold | BC recovery | BC removal | peak memory | wall time | target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | gfl_link_ctrl | 1,480 | 0 | 0 | 1514.3 | 34.9 | 1879.1 | 24.4 | 1893.1 | 25.3 | 2071.3 | 20.7 | 1.3 GB | 15 min | `make pnr-gfl_link_ctrl` |
-| gfl_rs_roots | 7,062 | 0 | 0 | 1574.8 | 40.3 | 2160.7 | 37.7 | 1888.1 | 26.4 | 2193.4 | 24.2 | 3.9 GB | 60 min | `make pnr-gfl_rs_roots` |
-| gfl_rs_syndrome | 11,708 | 0 | 0 | 1291.3 | 36.9 | 1775.1 | 33.8 | 1772.6 | 24.3 | 1966.4 | 31.8 | 6.1 GB | 40 min | `make pnr-gfl_rs_syndrome` |
-| gfl_regs | 15,166 | 0 | 0 | 1129.6 | 30.6 | 1522.7 | 56.2 | 1697.0 | 23.2 | 1862.1 | 43.6 | 6.4 GB | 150 min | `make pnr-gfl_regs` |
-| gfl_rx_health | 5,477 | 0 | 0 | 1271.2 | 46.3 | 1884.9 | 28.3 | 1798.0 | 29.0 | 2042.1 | 21.5 | 2.8 GB | 17 min | `make pnr-gfl_rx_health` |
 | gfl_align | 9,790 | 0 | 0 | 906.0 | 43.5 | 1962.4 | 55.9 | 1683.5 | 26.2 | 2103.0 | 29.5 | 4.0 GB | 142 min | `make pnr-gfl_align` |
+| gfl_regs | 15,166 | 0 | 0 | 1129.6 | 30.6 | 1522.7 | 56.2 | 1697.0 | 23.2 | 1862.1 | 43.6 | 6.4 GB | 150 min | `make pnr-gfl_regs` |
+| gfl_rs_syndrome | 11,708 | 0 | 0 | 1291.3 | 36.9 | 1775.1 | 33.8 | 1772.6 | 24.3 | 1966.4 | 31.8 | 6.1 GB | 40 min | `make pnr-gfl_rs_syndrome` |
+| gfl_rs_ribm | 24,938 | 0 | 0 | 1479.9 | 43.6 | 2153.4 | 42.1 | 1863.4 | 28.8 | 2190.7 | 27.7 | 8.7 GB | 115 min | `make pnr-gfl_rs_ribm` |
+| gfl_rs_roots | 7,062 | 0 | 0 | 1574.8 | 40.3 | 2160.7 | 37.7 | 1888.1 | 26.4 | 2193.4 | 24.2 | 3.9 GB | 60 min | `make pnr-gfl_rs_roots` |
+| gfl_rx_lane | 14,368 | 0 | 0 | 443.5 | 50.6 | 2133.2 | 54.2 | 1363.7 | 30.0 | 2182.0 | 31.6 | 6.5 GB | 113 min | `make pnr-gfl_rx_lane` |
+| gfl_rx_health | 5,477 | 0 | 0 | 1271.2 | 46.3 | 1884.9 | 28.3 | 1798.0 | 29.0 | 2042.1 | 21.5 | 2.8 GB | 17 min | `make pnr-gfl_rx_health` |
+| gfl_reseq_release | 412 | 0 | 0 | 1131.9 | 38.7 | 2042.5 | 31.2 | 1424.6 | 27.4 | 2153.0 | 22.4 | 1.2 GB | 6 min | `make pnr-gfl_reseq_release` |
 
-Every row comes from a complete `make pnr-<unit>` run from a clean start, on
-a machine loaded well beyond its eight cores by testbench builds.
-gfl_link_ctrl ran on the third release's RTL with two threads (PNR_CORES=2).
-The others ran with three. gfl_rx_health, the first sub-block of the
-extractor to be laid out, ran on the release RTL on a quieter machine. gfl_regs routes on its third attempt with the dense pin
-settings of syn/config.mk (SYN_DENSE_PIN_UNITS): its 527 pins at least six
-tracks apart, a 2 um core margin, and global routing capacity on M2 and M3
-lowered by 50% and 40% (syn/fastroute.tcl). The first two attempts, on the RTL
-before the third release, left 1,277 violations in the second detailed routing
-pass of the better one, and their routing reports were not kept. This run left
-4,386, 555, 359, 5 and none in five passes, 1,908 of the first pass's
-violations being M2 end-of-line keep-out. gfl_align now has a complete make
-target from a clean start with two threads. It gave the same figures as the
-earlier run whose detailed routing had been restarted after the kernel ended
-it, with the same violation counts in every pass. gfl_rs_roots needed 1,015
-fewer cells than its earlier layout, because counting input delays from a
-capturing flop's clock leaves almost no hold repair to do.
+Every row comes from a complete `make pnr-<unit>` run from a clean start.
+The rows of gfl_rs_ribm, gfl_rx_lane and gfl_reseq_release ran on the
+release RTL with two threads (PNR_CORES=2), beside two or three other layout
+runs, testbench builds and CI runs (a load average of 10 to 35), which is why
+a run of 14,000 cells took nearly two hours. gfl_rx_health also ran on the
+release RTL, on a quieter machine with three threads. gfl_link_ctrl ran on
+the third release's RTL with two threads, and its RTL has since changed only
+in the name of a port width. gfl_align, gfl_rs_syndrome and gfl_rs_roots ran
+with two or three threads on RTL whose logic has not changed since. The
+ports of gfl_align now have named widths, and a Yosys equivalence run
+(equiv_make and equiv_induct) of its RTL before and after that change proved
+all 1,681 points. The script of that run is not in the repository.
 
-gfl_regs was laid out on the RTL before the last design review fixes (see
-Synthesis), which split it into gfl_regs and gfl_regs_events and narrow one
-of its event inputs, and has not been laid out again on the release RTL. The
-first layout of gfl_rx_health, on the RTL before those fixes, passed as well
-(5,386 cells, 81 min with two threads under load). The changes to gfl_link_ctrl since its run name a
-port width and change no logic, and gfl_align has not changed.
+gfl_regs ran on the RTL before the last design review fixes, which split
+gfl_regs_events out of it, narrowed one event input and made its counters
+instances of gfl_regs_counter. A Yosys equivalence run proved gfl_regs_events
+equal before and after the counter module (4,257 points), but the review
+fixes change logic, so the row is not a pass on the release RTL.
+The script of that run is not in the repository, and make pnr-gfl_regs on the
+release RTL was still in detailed routing at the time of this note.
 
-gfl_rs_ribm passed under the earlier SDC, which cut rst_n and so checked no
-recovery or removal. Its earlier figures follow, and until it is laid out
-again under the present SDC they are not a pass of the present target.
+### What the runs cover
 
-| unit | cells | unrouted | DRC | WC setup | WC hold | BC setup | BC hold | target |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| gfl_rs_ribm | 24,937 | 0 | 0 | 1476.9 | 43.6 | 1860.9 | 28.8 | `make pnr-gfl_rs_ribm` |
+Units that fit are laid out whole. The others are laid out by their
+sub-blocks, each a module of the RTL that its unit instantiates, so one run
+of a sub-block covers every instance of it (syn/README.rst, Sub-blocks).
+gfl_spray, gfl_rx_extract, gfl_spray_ingress, gfl_replay and gfl_reseq hold
+only the wiring between their sub-blocks.
 
-The decoder is laid out by its sub-blocks, because gfl_rs_dec whole has
-81,272 cells. `make synth-<unit>` gives them as follows.
+| unit | laid out as | routed and passing | not routed |
+| --- | --- | --- | --- |
+| gfl_link_ctrl | whole | gfl_link_ctrl | |
+| gfl_align | whole | gfl_align | |
+| gfl_regs | whole, with gfl_regs_events and gfl_regs_counter | gfl_regs, on earlier RTL | gfl_regs on the release RTL |
+| gfl_fec_enc | whole, LANE_ID 0 | | gfl_fec_enc, a miss after two attempts |
+| gfl_rs_dec | gfl_rs_syndrome, gfl_rs_ribm, gfl_rs_roots, gfl_rs_forney | gfl_rs_syndrome, gfl_rs_ribm, gfl_rs_roots | gfl_rs_forney, and the decoder's own codeword buffer, queue and output stage |
+| gfl_spray | gfl_spray_intake, gfl_spray_newbuf (4), gfl_spray_dispatch, gfl_spray_lane (8), gfl_spray_ctrl | | all five |
+| gfl_rx_extract | gfl_rx_lane (8), gfl_rx_merge, gfl_rx_check, gfl_rx_loss with gfl_rx_thermo (3), gfl_rx_nak, gfl_rx_health | gfl_rx_lane, gfl_rx_health | gfl_rx_merge, gfl_rx_check, gfl_rx_loss, gfl_rx_nak |
+| gfl_replay | gfl_replay_ctrl, gfl_replay_bank (4), gfl_replay_output, gfl_replay_nak | | all four |
+| gfl_reseq | gfl_reseq_window, gfl_reseq_bank (4), gfl_reseq_release, gfl_reseq_slice (2) | gfl_reseq_release | gfl_reseq_window, gfl_reseq_bank, gfl_reseq_slice |
+| gfl_top | its own gfl_reset_sync and the wiring between units | | gfl_reset_sync |
 
-| unit | cells | flops | area um2 | worst slack ps |
-| --- | --- | --- | --- | --- |
-| gfl_rs_syndrome | 10,872 | 301 | 1,685 | 1711.2 |
-| gfl_rs_ribm | 26,362 | 934 | 3,211 | 1957.4 |
-| gfl_rs_roots | 6,537 | 361 | 1,035 | 1850.8 |
-| gfl_rs_forney | 37,935 | 2,152 | 5,116 | 1999.8 |
+### Wide ports
 
-gfl_align routes on the settings of syn/config.mk (30% utilization, cells
-padded by two sites in global placement and one in detailed placement), which
-the earlier attempts had brought in. Its global routing had no overflow but
-left M4 to M7 nearly empty (M2 at 41% and M3 at 34% of their resources, M4 at
-13%). The first detailed routing pass left 3,647 violations, 2,288 of them M2
-end-of-line and end-of-line keep-out, and the following passes left 612, 414,
-14 and none. The earlier attempts were ended before their router finished,
-not by a failure to converge.
+The data path sub-blocks carry whole flits across their ports, from 2,895
+port bits (gfl_reseq_slice) to 10,290 (gfl_rx_merge). Their first runs
+stopped in pin placement, because a die sized for 30% utilization had 2,752
+pin positions on M4 and M5 for the 4,784 port bits of gfl_spray_ctrl. The
+units in SYN_WIDE_PORT_UNITS (syn/config.mk) now place pins on M4 to M7, and
+where that is still too few the die side is set from the port count
+(SYN_DIE_SIDE_<unit>, 0.02 um per port bit): 96 um for gfl_spray_ctrl, 128
+um for gfl_spray_dispatch, 144 um for gfl_spray_lane and 208 um for
+gfl_rx_merge.
 
-gfl_fec_enc (31,130 cells) has no routed layout after two attempts and is a
-listed miss. The first stopped in clock tree synthesis at the buffer limit
-after 6,768 hold buffers. The second needed no hold buffers and had no global
-routing overflow, with 1183.9 ps of setup and 27.9 ps of hold slack on
-estimated parasitics. Its first detailed routing pass left 9,933 violations,
-4,185 of them M2 end-of-line keep-out, and we stopped it 20% into the second
-pass, with the router at 13.1 GB, to free the machine for the CI run. It now
-gets the settings of gfl_regs, but no third attempt was made, because the
-machine never had 15 GB free for the time the run needs.
+### Misses and runs still to make
 
-gfl_rs_ribm was not laid out again under the present SDC, and gfl_rs_forney
-(37,935 cells) was not laid out, because neither could finish within the
-time left once the smaller runs had freed the memory they need. A run of
-5,000 to 12,000 cells took 80 minutes or more on a machine at a load
-average of 20 to 25.
-
-gfl_spray, gfl_rx_extract, gfl_replay, gfl_reseq and gfl_rs_dec whole are not
-laid out on this machine. The sprayer, the extractor, the replay buffer and
-the resequencer now have synthesis and layout targets for their sub-blocks
-(syn/README.rst, Sub-blocks), with 332 to 114,456 cells each, and
-gfl_rx_health is the only one laid out so far. gfl_spray_ingress is a wrapper of four
-identical gfl_spray_newbuf slices of 24,178 cells and gfl_spray_intake
-(23,363 cells), which holds the rest of the ingress. The replay buffer and the resequencer
-keep each RAM bank in a sub-block of its own with four fakeram7_256x256
-macros, so no run places more than four macros, and their other sub-blocks
-hold no macro. The detailed router held 5.5 GB for
-the 11,715 cells of gfl_rs_syndrome, 9.4 GB for gfl_rs_ribm and 13.1 GB for
-gfl_fec_enc.
+- gfl_fec_enc (31,130 cells) is a listed miss after two attempts, both
+  before the third release. The better one left 9,933 violations after its
+  first detailed routing pass, 4,185 of them M2 end-of-line keep-out, with
+  the router at 13.1 GB (syn/README.rst, Encoder). It now gets the dense pin
+  settings of gfl_regs, and a third attempt has not been made, because the
+  machine did not have 13 GB free for the two hours the run needs.
+- gfl_reseq_bank and gfl_replay_bank (2,302 and 2,554 cells, each with four
+  fakeram7_256x256 macros placed by the flow's macro placer) were stopped in
+  global routing to free the machine for the CI run. Global routing still
+  had congestion after 15 of its 30 repair iterations, falling from 7,097
+  and 7,283 overflowing edges after five iterations to 1,338 and 2,602, on
+  the horizontal layers between the macros, where each bank's 1,920 write
+  data bits fan out to four macros. Their dies were sized for 30%
+  utilization of cells and macros (37,800 um2).
+- gfl_spray_ctrl (10,123 cells at synthesis, die of 96 um for its 4,784 port
+  bits) routed globally and was stopped in its second detailed routing pass
+  for the same reason, after 1,282 violations in the first pass and 988 late
+  in the second, with the router at 5.5 GB. The first attempts of
+  gfl_spray_ctrl and gfl_spray_dispatch stopped in pin placement (Wide
+  ports).
+- Not yet run: gfl_rs_forney (37,935 cells), gfl_spray_intake (23,363),
+  gfl_spray_newbuf (24,178), gfl_spray_dispatch (9,145), gfl_spray_lane
+  (23,081), gfl_rx_merge (13,481), gfl_rx_check (21,601), gfl_rx_loss
+  (24,117), gfl_rx_nak (38,790), gfl_replay_ctrl (21,715), gfl_replay_output
+  (36,200), gfl_replay_nak (26,992), gfl_reseq_window (13,955) and
+  gfl_reseq_slice (22,145). Each fits the machine on its own, going by the
+  router's 8.7 GB for the 24,938 cells of gfl_rs_ribm, and each needs one to
+  two hours with two threads when the machine is shared. Every one of them
+  has a gate-level reset testbench that passes on its synthesis netlist
+  (syn/README.rst, Gate-level check).
+- gfl_rs_dec keeps its codeword buffer (three fakeregfile_128x64 macros), its
+  codeword queue and its correction and output stage in the unit itself,
+  beside its four sub-blocks, so that logic has no layout. gfl_top's own
+  logic is the reset synchronizer.
+- gfl_spray_ingress, gfl_spray, gfl_rx_extract, gfl_replay and gfl_reseq are
+  wiring only, and their whole layouts (make pnr-<unit>) are too large for
+  the machine: gfl_spray_ingress has 116,334 cells and the others 76,000 to
+  250,000 (Synthesis).
 
 ### Gate-level checks
 
@@ -387,8 +408,8 @@ checked which delays those arcs get at BC.
 - make formal took 971 s on a machine loaded by other builds, with link_ctrl alone at 461 s of its 600 s limit, against 194 s of proof time in the .ci/run of Measured results, so a proof can time out and fail the target on a busy machine.
 - The replay buffer's proof leaves the NAK record scan open and proves the candidate check before a read against the holdoff bits as the unit holds them, but not how those bits are set, cleared and rotated, nor any ack timeout rule. The record queue and scan are proven apart (replay_nak) with free O, N and holdoff bits. The replay proof checks a replay's data against the flit written for its number only while that number has been written once since the flush (Test plan, Formal proofs).
 - Each schema row's test is the candidate that killed it in the least CPU time in one timing run on seed 1 (doc/test_plan.rst, Choice of tests). The candidates were the row's own tests, the 14 top-level tests with the lowest CPU time and five to eight tests of its unit, not the whole suite. The 19 rows killed within 4 s were run on only 9 to 11 of their candidates, the timings are single runs on a machine loaded far beyond its cores, and the FEC units' rows keep their unit tests without a comparison. The schema build is most of the time of make mutants (1,424 of 1,558 s), so the test choice saves CPU time but little wall time.
-- gfl_top at eight lanes is synthesized from unit netlists (`make synth-full`), so nothing is optimized across unit boundaries, and it is timed before placement only.
-- Layout: gfl_link_ctrl, gfl_rs_roots, gfl_rs_syndrome, gfl_regs, gfl_rx_health and gfl_align are routed and pass under the present SDC, with recovery and removal checked. gfl_rs_ribm passed only under the earlier SDC, which cut rst_n. gfl_fec_enc (two attempts, best 9,933 violations after one detailed routing pass) is a listed miss, and gfl_regs routes on its third attempt. gfl_rs_forney, the units above 40,000 cells and all sub-blocks of the sprayer, the extractor and the replay buffer except gfl_rx_health are not laid out (see Layout). `make gls-gfl_rx_health` passes on its routed netlist of the release RTL, on the RTL and the netlist (605 cycles each, seed 1). gfl_regs was laid out on the RTL before the last changes of the third release (gfl_regs_events split out of gfl_regs, the corrected-symbol count narrowed to four bits), and has not been laid out again on it or since its counters became instances of gfl_regs_counter.
+- gfl_top at eight lanes is synthesized from unit netlists (`make synth-full`), so nothing is optimized across unit boundaries, and it is timed before placement only. The figures of make synth-full come from the RTL before the last design review fixes and before the sub-block splits of the sprayer's ingress, the replay buffer and the resequencer, and the target was not run again on the release RTL: a run started on it was stopped after 45 minutes, still in the sprayer and extractor, to leave the machine to the CI run.
+- Layout: gfl_link_ctrl, gfl_align, gfl_rs_syndrome, gfl_rs_ribm, gfl_rs_roots, gfl_rx_lane, gfl_rx_health and gfl_reseq_release are routed and pass under the present SDC, with recovery and removal checked, and make gls passes on each routed netlist. gfl_regs passes only on the RTL before the last design review fixes. gfl_fec_enc is a listed miss after two attempts (best 9,933 violations after one detailed routing pass). gfl_reseq_bank, gfl_replay_bank and gfl_spray_ctrl were stopped on their first attempt, and gfl_rs_forney and eleven more sub-blocks of the sprayer, the extractor, the replay buffer and the resequencer have not been laid out, so the layouts cover only part of the block (Layout, What the runs cover). The decoder's own codeword buffer, queue and output stage sit in gfl_rs_dec beside its sub-blocks and have no layout target.
 - `make gls-top` has run with five units as gates (gfl_link_ctrl, gfl_regs, gfl_align, gfl_rs_syndrome and gfl_rs_roots). gfl_spray, gfl_rx_extract, gfl_replay, gfl_reseq, gfl_fec_enc, gfl_rs_ribm and gfl_rs_forney have not yet run as gates in it, although the target swaps them by default. The netlists of gfl_rs_ribm, gfl_rs_forney and gfl_rx_extract are synthesized on the present RTL and all eight libraries are built (gfl_rx_extract at eight lanes in 28 min 49 s at 3.7 GB), but the testbench was not, because the machine seldom had 8 GB of memory free beside the layout runs and the libraries were ready too late for its hour-long build. gfl_spray, gfl_replay, gfl_reseq and gfl_fec_enc were not synthesized for it, because their RTL is being restructured. tb_top fixes eight lanes, so a run at fewer lanes would need a lane parameter in tb_top. The unit wrappers pass inputs to the gates 1 fs late, which orders the library calls after the RTL flops of the same edge and is not a timing check. The two flop cell models are our own (syn/models/asap7_flops.v), because the platform's UDP flops race the RTL in Verilator.
 - The PROTOCOL cause is raised in top_irq_errors by a test hook that adds a valid codeword onto the one carrying a chosen flit, so the far RX takes a well-formed replay 1536 numbers ahead of E, or the same flit with an ack past its N-1. The lane model has no hook of its own for this.
 - top_irq_w1c_meet sees a W1C write meet its event only through irq, with one cause enabled and writes every two cycles. top_irq_w1c_last_bit places a write of the last enabled lane bit on the cycle in which another lane's lost-lock bit sets, but it times the write from delays it measures on the ports itself, because the specification does not fix the delay from the last valid beat to the loss of lock. The cover probe's meet_w1c point still treats IRQ_STATUS bit 2 as a W1C event bit of release 2.0.
