@@ -224,7 +224,7 @@ asynchronous rst_n of gfl_top keeps a false path.
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | gfl_link_ctrl | 1,480 | 0 | 0 | 1514.3 | 34.9 | 1879.1 | 24.4 | 1893.1 | 25.3 | 2071.3 | 20.7 | 1.3 GB | 15 min | `make pnr-gfl_link_ctrl` |
 | gfl_align | 9,790 | 0 | 0 | 906.0 | 43.5 | 1962.4 | 55.9 | 1683.5 | 26.2 | 2103.0 | 29.5 | 4.0 GB | 142 min | `make pnr-gfl_align` |
-| gfl_regs | 15,166 | 0 | 0 | 1129.6 | 30.6 | 1522.7 | 56.2 | 1697.0 | 23.2 | 1862.1 | 43.6 | 6.4 GB | 150 min | `make pnr-gfl_regs` |
+| gfl_regs | 14,913 | 0 | 0 | 1075.3 | 24.7 | 1523.2 | 35.6 | 1697.1 | 19.9 | 1842.8 | 31.9 | 6.2 GB | 118 min | `make pnr-gfl_regs` |
 | gfl_rs_syndrome | 11,708 | 0 | 0 | 1291.3 | 36.9 | 1775.1 | 33.8 | 1772.6 | 24.3 | 1966.4 | 31.8 | 6.1 GB | 40 min | `make pnr-gfl_rs_syndrome` |
 | gfl_rs_ribm | 24,938 | 0 | 0 | 1479.9 | 43.6 | 2153.4 | 42.1 | 1863.4 | 28.8 | 2190.7 | 27.7 | 8.7 GB | 115 min | `make pnr-gfl_rs_ribm` |
 | gfl_rs_roots | 7,062 | 0 | 0 | 1574.8 | 40.3 | 2160.7 | 37.7 | 1888.1 | 26.4 | 2193.4 | 24.2 | 3.9 GB | 60 min | `make pnr-gfl_rs_roots` |
@@ -233,8 +233,8 @@ asynchronous rst_n of gfl_top keeps a false path.
 | gfl_reseq_release | 412 | 0 | 0 | 1131.9 | 38.7 | 2042.5 | 31.2 | 1424.6 | 27.4 | 2153.0 | 22.4 | 1.2 GB | 6 min | `make pnr-gfl_reseq_release` |
 
 Every row comes from a complete `make pnr-<unit>` run from a clean start.
-The rows of gfl_rs_ribm, gfl_rx_lane and gfl_reseq_release ran on the
-release RTL with two threads (PNR_CORES=2), beside two or three other layout
+The rows of gfl_regs, gfl_rs_ribm, gfl_rx_lane and gfl_reseq_release ran on
+the release RTL with two threads (PNR_CORES=2), beside two or three other layout
 runs, testbench builds and CI runs (a load average of 10 to 35), which is why
 a run of 14,000 cells took nearly two hours. gfl_rx_health also ran on the
 release RTL, on a quieter machine with three threads. gfl_link_ctrl ran on
@@ -245,13 +245,11 @@ ports of gfl_align now have named widths, and a Yosys equivalence run
 (equiv_make and equiv_induct) of its RTL before and after that change proved
 all 1,681 points. The script of that run is not in the repository.
 
-gfl_regs ran on the RTL before the last design review fixes, which split
-gfl_regs_events out of it, narrowed one event input and made its counters
-instances of gfl_regs_counter. A Yosys equivalence run proved gfl_regs_events
-equal before and after the counter module (4,257 points), but the review
-fixes change logic, so the row is not a pass on the release RTL.
-The script of that run is not in the repository, and make pnr-gfl_regs on the
-release RTL was still in detailed routing at the time of this note.
+gfl_regs ran on the release RTL (gfl_regs with gfl_regs_events and its
+gfl_regs_counter instances) with two threads and the dense pin settings of
+syn/config.mk, and routes clean in five detailed routing passes. Its earlier
+layout, on the RTL before the last design review fixes, passed as well
+(15,166 cells).
 
 ### What the runs cover
 
@@ -265,7 +263,7 @@ only the wiring between their sub-blocks.
 | --- | --- | --- | --- |
 | gfl_link_ctrl | whole | gfl_link_ctrl | |
 | gfl_align | whole | gfl_align | |
-| gfl_regs | whole, with gfl_regs_events and gfl_regs_counter | gfl_regs, on earlier RTL | gfl_regs on the release RTL |
+| gfl_regs | whole, with gfl_regs_events and gfl_regs_counter | gfl_regs | |
 | gfl_fec_enc | whole, LANE_ID 0 | | gfl_fec_enc, a miss after two attempts |
 | gfl_rs_dec | gfl_rs_syndrome, gfl_rs_ribm, gfl_rs_roots, gfl_rs_forney | gfl_rs_syndrome, gfl_rs_ribm, gfl_rs_roots | gfl_rs_forney, and the decoder's own codeword buffer, queue and output stage |
 | gfl_spray | gfl_spray_intake, gfl_spray_newbuf (4), gfl_spray_dispatch, gfl_spray_lane (8), gfl_spray_ctrl | | all five |
@@ -347,7 +345,12 @@ message (syn/README.rst, Gate-level check). `make gls-gfl_link_ctrl`,
 `make gls-gfl_regs` and `make gls-gfl_align` then passed on the routed
 netlists of the layouts in the Layout table, on the RTL and the netlist each,
 and `make gls-gfl_rs_roots` and `make gls-gfl_rs_syndrome` passed on theirs
-when they were laid out.
+when they were laid out. `make gls-gfl_regs`, `make gls-gfl_rs_ribm`,
+`make gls-gfl_rx_lane` and `make gls-gfl_reseq_release` pass on the routed
+netlists of the release RTL, and a netlist run must now end on the same PASS
+line as its RTL run, with the same counts and output signature. The reset
+testbenches of the sub-blocks not yet laid out pass on their synthesis
+netlists (syn/README.rst, Gate-level check).
 
 The synthesized gfl_rs_syndrome netlist used to leave one syndrome
 bit unknown for the whole first codeword, where the RTL gave known values.
@@ -409,7 +412,7 @@ checked which delays those arcs get at BC.
 - The replay buffer's proof leaves the NAK record scan open and proves the candidate check before a read against the holdoff bits as the unit holds them, but not how those bits are set, cleared and rotated, nor any ack timeout rule. The record queue and scan are proven apart (replay_nak) with free O, N and holdoff bits. The replay proof checks a replay's data against the flit written for its number only while that number has been written once since the flush (Test plan, Formal proofs).
 - Each schema row's test is the candidate that killed it in the least CPU time in one timing run on seed 1 (doc/test_plan.rst, Choice of tests). The candidates were the row's own tests, the 14 top-level tests with the lowest CPU time and five to eight tests of its unit, not the whole suite. The 19 rows killed within 4 s were run on only 9 to 11 of their candidates, the timings are single runs on a machine loaded far beyond its cores, and the FEC units' rows keep their unit tests without a comparison. The schema build is most of the time of make mutants (1,424 of 1,558 s), so the test choice saves CPU time but little wall time.
 - gfl_top at eight lanes is synthesized from unit netlists (`make synth-full`), so nothing is optimized across unit boundaries, and it is timed before placement only. The figures of make synth-full come from the RTL before the last design review fixes and before the sub-block splits of the sprayer's ingress, the replay buffer and the resequencer, and the target was not run again on the release RTL: a run started on it was stopped after 45 minutes, still in the sprayer and extractor, to leave the machine to the CI run.
-- Layout: gfl_link_ctrl, gfl_align, gfl_rs_syndrome, gfl_rs_ribm, gfl_rs_roots, gfl_rx_lane, gfl_rx_health and gfl_reseq_release are routed and pass under the present SDC, with recovery and removal checked, and make gls passes on each routed netlist. gfl_regs passes only on the RTL before the last design review fixes. gfl_fec_enc is a listed miss after two attempts (best 9,933 violations after one detailed routing pass). gfl_reseq_bank, gfl_replay_bank and gfl_spray_ctrl were stopped on their first attempt, and gfl_rs_forney and eleven more sub-blocks of the sprayer, the extractor, the replay buffer and the resequencer have not been laid out, so the layouts cover only part of the block (Layout, What the runs cover). The decoder's own codeword buffer, queue and output stage sit in gfl_rs_dec beside its sub-blocks and have no layout target.
+- Layout: gfl_link_ctrl, gfl_align, gfl_regs, gfl_rs_syndrome, gfl_rs_ribm, gfl_rs_roots, gfl_rx_lane, gfl_rx_health and gfl_reseq_release are routed and pass under the present SDC, with recovery and removal checked, and make gls passes on each routed netlist. gfl_fec_enc is a listed miss after two attempts (best 9,933 violations after one detailed routing pass). gfl_reseq_bank, gfl_replay_bank and gfl_spray_ctrl were stopped on their first attempt, and gfl_rs_forney and eleven more sub-blocks of the sprayer, the extractor, the replay buffer and the resequencer have not been laid out, so the layouts cover only part of the block (Layout, What the runs cover). The decoder's own codeword buffer, queue and output stage sit in gfl_rs_dec beside its sub-blocks and have no layout target.
 - `make gls-top` has run with five units as gates (gfl_link_ctrl, gfl_regs, gfl_align, gfl_rs_syndrome and gfl_rs_roots). gfl_spray, gfl_rx_extract, gfl_replay, gfl_reseq, gfl_fec_enc, gfl_rs_ribm and gfl_rs_forney have not yet run as gates in it, although the target swaps them by default. The netlists of gfl_rs_ribm, gfl_rs_forney and gfl_rx_extract are synthesized on the present RTL and all eight libraries are built (gfl_rx_extract at eight lanes in 28 min 49 s at 3.7 GB), but the testbench was not, because the machine seldom had 8 GB of memory free beside the layout runs and the libraries were ready too late for its hour-long build. gfl_spray, gfl_replay, gfl_reseq and gfl_fec_enc were not synthesized for it, because their RTL is being restructured. tb_top fixes eight lanes, so a run at fewer lanes would need a lane parameter in tb_top. The unit wrappers pass inputs to the gates 1 fs late, which orders the library calls after the RTL flops of the same edge and is not a timing check. The two flop cell models are our own (syn/models/asap7_flops.v), because the platform's UDP flops race the RTL in Verilator.
 - The PROTOCOL cause is raised in top_irq_errors by a test hook that adds a valid codeword onto the one carrying a chosen flit, so the far RX takes a well-formed replay 1536 numbers ahead of E, or the same flit with an ack past its N-1. The lane model has no hook of its own for this.
 - top_irq_w1c_meet sees a W1C write meet its event only through irq, with one cause enabled and writes every two cycles. top_irq_w1c_last_bit places a write of the last enabled lane bit on the cycle in which another lane's lost-lock bit sets, but it times the write from delays it measures on the ports itself, because the specification does not fix the delay from the last valid beat to the loss of lock. The cover probe's meet_w1c point still treats IRQ_STATUS bit 2 as a W1C event bit of release 2.0.
