@@ -99,6 +99,7 @@ class gfl_lane_model;
   int markers_to_spoil;  // next markers delivered with the pattern inverted
   longint spoiled_marker_rx;  // cycle the last of them reached the RX
   int uncorr_run;  // uncorrectable codewords still to plan, in a row from a marker
+  int uncorr_symbols;  // symbol errors in each codeword of the run, 0 for 16 to 24
   bit uncorr_running;
   int uncorr_last_cw;  // last codeword of the run
   longint uncorr_run_rx;  // cycle its last beat reached the RX
@@ -225,7 +226,7 @@ class gfl_lane_model;
     gfl_err_plan plan;
     // A run starts at the first codeword after a marker, so no marker falls inside it
     if (uncorr_run > 0 && (uncorr_running || pos == 1)) begin
-      plan = random_symbols(rng.range(16, 24), 0);
+      plan = random_symbols(uncorr_symbols > 0 ? uncorr_symbols : rng.range(16, 24), 0);
       plan.uncorr = 1'b1;
       plans[cw_id] = plan;
       uncorr_last_cw = cw_id;

@@ -96,6 +96,10 @@ TOP_TESTS += top_nak_period_start
 TOP_TESTS += top_rogue_far_data
 TOP_TESTS += top_lock_loss_bad top_lock_loss_uncorr top_irq_w1c_last_bit
 TOP_TESTS += top_status_epoch_edge top_status_upper_half
+TOP_TESTS += top_lock_loss_once_uncorr
+TOP_TESTS += top_lock_loss_once_count
+TOP_TESTS += top_down_init_ack
+TOP_TESTS += top_lane_rst_pulse
 
 TESTS += $(TOP_TESTS)
 LONG_TESTS += top_goodput top_goodput_rt1 top_goodput_rt2 top_goodput_mix top_latency top_reinit_errors \
