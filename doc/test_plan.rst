@@ -253,6 +253,9 @@ the chain. The files are grouped by what their tests check:
      - RX lane queues and lane shares by rate
    * - gfl_tb_tests_reset.svh
      - resets of one end, interrupts after reset and re-initializations
+   * - gfl_tb_tests_lockloss.svh
+     - one lock loss with a quick relock, INIT of a DOWN side, short lane
+       soft resets
 
 .. list-table::
    :header-rows: 1
@@ -741,6 +744,44 @@ the chain. The files are grouped by what their tests check:
        beside DATA in the RX merge, at least two of them refused, every
        flit delivered once, CNT_REINIT, CNT_ACK_ERR, CNT_CRC_ERR and
        CNT_STALE zero
+   * - top_lock_loss_once_uncorr
+     - 3
+     - MARKER_IVL 1 or 2, LOCK_GOOD 1 or 2 and LOSS_UNCORR 0 to 3 at both
+       ends, drawn from the seed, traffic both ways. A run of LOSS_UNCORR
+       uncorrectable codewords (one for 0) with 40 symbol errors each on
+       one of A's lanes, chosen by the seed
+     - B's LANE_LOCK bit of the lane set in every poll for 3,000 cycles
+       after it relocks, LANE_CNT_LOCK_LOSS one on that lane and zero on
+       every other, LANE_CNT_UNCORR the run length, FAR_LANES at A showing
+       the lane again, every flit delivered once, CNT_REINIT, CNT_CRC_ERR,
+       CNT_ACK_ERR and CNT_STALE zero
+   * - top_lock_loss_once_count
+     - 3
+     - as top_lock_loss_once_uncorr, but a single codeword whose lane field
+       count is 3 too high, encoded again with the reference encoder and
+       sent with 4 symbol errors in its last two beats
+     - as top_lock_loss_once_uncorr, with LANE_CNT_UNCORR zero and
+       LANE_CNT_CORRECTED 4 on the lane
+   * - top_down_init_ack
+     - 3
+     - skew up to 16 beats, traffic both ways, three link soft resets of A,
+       each cleared 30 to 130 cycles after it was set and 2,500 cycles
+       after the link came back up, so that B re-initializes on A's first
+       INIT after its UP guard
+     - ack and mark 4095 in every INIT either end sends with sender-is-UP
+       0, including the INIT flits A forms in its first DOWN cycles and B
+       forms while DOWN, at least one such INIT of A leaving within 40
+       cycles of each write, B's CNT_REINIT one more after every round and
+       CNT_REINIT three at both ends, every flit delivered once
+   * - top_lane_rst_pulse
+     - 3
+     - MARKER_IVL 4, skew up to 16 beats, traffic both ways. Eight rounds,
+       each on a random TX lane of A, of two to four LANE_RST pulses of 2
+       to 4 cycles (set by one write and cleared by the next), after 2 to
+       49 cycles of run
+     - no bound assertion, B's lane losing lock and locking again and A's
+       FAR_LANES bit back after every round, every lane locked at the end,
+       every flit delivered once, CNT_REINIT and CNT_STALE zero
 
 The ports do not show the cycle in which a flit is taken.
 top_status_epoch_edge therefore lines the INIT and the STATUS up at the RX
@@ -755,6 +796,10 @@ On seed 1 it was 18 cycles in every round.
 top_irq_w1c_last_bit times its writes from two delays it measures itself,
 and the first round, in which irq must fall for exactly one cycle, shows that
 the measured delays hold.
+top_lane_rst_pulse runs a lane for at least 2 cycles between two pulses,
+because through one APB port the write that sets LANE_RST again has its setup
+cycle no earlier than the cycle after the access cycle of the write that
+cleared it.
 
 The release column gives the release whose feature or target the test
 proves. Every test in the table is in the suite (dv/tb/tests.mk) and runs on
