@@ -277,28 +277,40 @@ class gfl_lockloss_tests extends gfl_irq_tests;
       bit [31:0] lane_bit = 32'd1 << lane;
       bit [31:0] losses_before;
       bit [31:0] losses;
-      longint started = -1;
+      longint started;
+      longint setup;
       longint deadline;
-      string runs = "";
+      int runs[$];
+      int held[$];
+      gfl_apb_req set_reqs[$];
+      gfl_apb_req clear_reqs[$];
+      string plan = "";
       env.read(1, env.lane_counter_addr(lane, 2), losses_before);
+
+      // Every write is posted ahead with its setup cycle, so that the port
+      // idles exactly as long as the runs and pulses need
+      setup = env.cycle + 4;
       for (int p = 0; p < pulses; p++) begin
-        int run = rng.range(2, 49);
-        int gap = rng.range(0, 2);
-        longint setup = started < 0 ? env.cycle + 2 : started + run - 2;
-        gfl_apb_req set_req = env.apb[0].post(1'b1, GFL_REG_LANE_RST, lane_bit, setup);
-        gfl_apb_req clear_req = env.apb[0].post(1'b1, GFL_REG_LANE_RST, 0, setup + 2 + gap);
-        env.apb[0].wait_done(clear_req);
-        if (started >= 0 && set_req.done_cycle - started + 1 != run) begin
-          env.error($sformatf("LANE_RST set after %0d cycles of run, %0d wanted", set_req.done_cycle - started + 1, run));
-        end
-        if (clear_req.done_cycle - set_req.done_cycle != 2 + gap) begin
-          env.error($sformatf("LANE_RST held for %0d cycles, %0d wanted", clear_req.done_cycle - set_req.done_cycle,
-                              2 + gap));
-        end
-        runs = {runs, $sformatf(" %0d/%0d", started < 0 ? -1 : run, 2 + gap)};
-        started = clear_req.done_cycle + 1;
+        runs.push_back(rng.range(2, 49));
+        held.push_back(rng.range(2, 4));
+        if (p > 0) setup += held[p-1] + runs[p];
+        set_reqs.push_back(env.apb[0].post(1'b1, GFL_REG_LANE_RST, lane_bit, setup));
+        clear_reqs.push_back(env.apb[0].post(1'b1, GFL_REG_LANE_RST, 0, setup + held[p]));
       end
-      $display("INFO round %0d: A's lane %0d, pulses (run/held)%s, last run from %0d", round, lane, runs, started);
+      env.apb[0].wait_done(clear_reqs[pulses-1]);
+      for (int p = 0; p < pulses; p++) begin
+        longint run = p == 0 ? -1 : set_reqs[p].done_cycle - clear_reqs[p-1].done_cycle;
+        if (p > 0 && run != runs[p]) begin
+          env.error($sformatf("LANE_RST set after %0d cycles of run, %0d wanted", run, runs[p]));
+        end
+        if (clear_reqs[p].done_cycle - set_reqs[p].done_cycle != held[p]) begin
+          env.error($sformatf("LANE_RST held for %0d cycles, %0d wanted", clear_reqs[p].done_cycle - set_reqs[p].done_cycle,
+                              held[p]));
+        end
+        plan = {plan, $sformatf(" %0d/%0d", run, held[p])};
+      end
+      started = clear_reqs[pulses-1].done_cycle + 1;
+      $display("INFO round %0d: A's lane %0d, pulses (run/held)%s, last run from %0d", round, lane, plan, started);
 
       deadline = env.cycle + 5000;
       losses = losses_before;
