@@ -764,7 +764,7 @@ the chain. The files are grouped by what their tests check:
        LANE_CNT_CORRECTED 4 on the lane
    * - top_down_init_ack
      - 3
-     - skew up to 16 beats, traffic both ways, three link soft resets of A,
+     - skew up to 16 beats, full load both ways, four link soft resets of A,
        each cleared 30 to 130 cycles after it was set and 2,500 cycles
        after the link came back up, so that B re-initializes on A's first
        INIT after its UP guard
@@ -772,7 +772,7 @@ the chain. The files are grouped by what their tests check:
        0, including the INIT flits A forms in its first DOWN cycles and B
        forms while DOWN, at least one such INIT of A leaving within 40
        cycles of each write, B's CNT_REINIT one more after every round and
-       CNT_REINIT three at both ends, every flit delivered once
+       CNT_REINIT four at both ends, every flit delivered once
    * - top_lane_rst_pulse
      - 3
      - MARKER_IVL 4, skew up to 16 beats, traffic both ways. Eight rounds,

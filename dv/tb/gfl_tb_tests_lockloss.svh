@@ -204,12 +204,13 @@ class gfl_lockloss_tests extends gfl_irq_tests;
   // cycles of each DOWN spell.
   task test_down_init_ack();
     gfl_hook_init_ack hook = new(env);
-    int rounds = 3;
+    int rounds = 4;
     bit [31:0] reinit_before;
     bit [31:0] reinit_after;
     env.watchdog_limit = 150000;
     env.hook = hook;
     random_skew(16);
+    full_load();
     env.bring_up();
     env.clear_counters();
     start_traffic(64'd1 << 40, 64'd1 << 40);
