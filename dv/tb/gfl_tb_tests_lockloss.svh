@@ -168,8 +168,10 @@ class gfl_lockloss_tests extends gfl_irq_tests;
       env.read(1, GFL_REG_LANE_LOCK, lock);
       env.read(1, env.lane_counter_addr(lane, 2), losses);
       if (!lock[lane] || losses != 1) begin
+        string state = "locked";
+        if (!lock[lane]) state = "unlocked";
         env.error($sformatf("B: RX lane %0d %s with LANE_CNT_LOCK_LOSS %0d at %0d, expected locked after one loss (relocked by %0d)",
-                            lane, lock[lane] ? "locked" : "unlocked", losses, env.cycle, relocked_at));
+                            lane, state, losses, env.cycle, relocked_at));
         break;
       end
     end
