@@ -59,7 +59,8 @@ endclass
 // logs when they left
 class gfl_hook_init_ack extends gfl_tb_hook;
   gfl_tb_env env;
-  longint sent_at[2][$];
+  longint sent_at[2][$];  // cycle of the flit's last beat
+  bit [11:0] sent_ack[2][$];
   int wrong[2];
 
   function new(gfl_tb_env env);
@@ -69,7 +70,8 @@ class gfl_hook_init_ack extends gfl_tb_hook;
   virtual function bit want_destroy(gfl_lane_model lane, ref gfl_ref_flit_t flits[$]);
     foreach (flits[k]) begin
       if (flits[k].ftype != GFL_TYPE_INIT || flits[k].payload[GFL_INIT_SENDER_UP_BIT]) continue;
-      sent_at[lane.dir].push_back(env.cycle);
+      sent_at[lane.dir].push_back(flits[k].cycle);
+      sent_ack[lane.dir].push_back(flits[k].ack);
       if (flits[k].ack != GFL_SEQ_NONE || flits[k].seq != GFL_SEQ_NONE) begin
         wrong[lane.dir]++;
         env.error($sformatf("%s: lane %0d slot %0d sent an INIT of a side not UP with ack %0d and mark %0d (epoch %0d, fields 0x%02h), expected 4095 for both",
@@ -84,6 +86,14 @@ class gfl_hook_init_ack extends gfl_tb_hook;
     int count = 0;
     foreach (sent_at[dir][i]) if (sent_at[dir][i] >= from_cycle && sent_at[dir][i] <= to_cycle) count++;
     return count;
+  endfunction
+
+  function string list_between(int dir, longint from_cycle, longint to_cycle);
+    string text = "";
+    foreach (sent_at[dir][i]) begin
+      if (sent_at[dir][i] >= from_cycle && sent_at[dir][i] <= to_cycle) text = {text, $sformatf(" %0d:%0d", sent_at[dir][i], sent_ack[dir][i])};
+    end
+    return text;
   endfunction
 endclass
 
@@ -237,6 +247,7 @@ class gfl_lockloss_tests extends gfl_irq_tests;
       from_b = hook.count_between(1, set_at, env.cycle);
       $display("INFO round %0d: LINK_CTRL set at %0d and cleared at %0d, INIT flits of A %0d (%0d within 40 cycles), of B %0d",
                round, set_at, released_at, from_a, early, from_b);
+      $display("INFO round %0d: A's first INIT flits (last beat:ack)%s", round, hook.list_between(0, set_at, set_at + 40));
       if (early == 0) env.error($sformatf("round %0d: no INIT of A within 40 cycles of LINK_CTRL set, the case was not reached", round));
       if (from_b == 0) env.error($sformatf("round %0d: B sent no INIT while not UP", round));
       if (reinit_after != reinit_before + 1) begin
