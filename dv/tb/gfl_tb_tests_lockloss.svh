@@ -310,7 +310,10 @@ class gfl_lockloss_tests extends gfl_irq_tests;
         if (p > 0) setup += held[p-1] + runs[p];
         set_reqs.push_back(env.apb[0].post(1'b1, GFL_REG_LANE_RST, lane_bit, setup));
         clear_reqs.push_back(env.apb[0].post(1'b1, GFL_REG_LANE_RST, 0, setup + held[p]));
+        plan = {plan, $sformatf(" %0d/%0d", p == 0 ? -1 : runs[p], held[p])};
       end
+      $display("INFO round %0d: A's lane %0d, pulses (run/held)%s, the first write set up at %0d", round, lane, plan,
+               set_reqs[0].start_cycle);
       env.apb[0].wait_done(clear_reqs[pulses-1]);
       for (int p = 0; p < pulses; p++) begin
         longint run = p == 0 ? -1 : set_reqs[p].done_cycle - clear_reqs[p-1].done_cycle;
@@ -321,10 +324,9 @@ class gfl_lockloss_tests extends gfl_irq_tests;
           env.error($sformatf("LANE_RST held for %0d cycles, %0d wanted", clear_reqs[p].done_cycle - set_reqs[p].done_cycle,
                               held[p]));
         end
-        plan = {plan, $sformatf(" %0d/%0d", run, held[p])};
       end
       started = clear_reqs[pulses-1].done_cycle + 1;
-      $display("INFO round %0d: A's lane %0d, pulses (run/held)%s, last run from %0d", round, lane, plan, started);
+      $display("INFO round %0d: lane running again from %0d", round, started);
 
       deadline = env.cycle + 5000;
       losses = losses_before;
