@@ -209,17 +209,21 @@ class gfl_lockloss_tests extends gfl_irq_tests;
   endtask
 
   // INIT ACK WHILE DOWN
-  // Link soft resets of A under traffic, each released 30 to 130 cycles
+  // Link soft resets of A at full load, each released 30 to 130 cycles
   // after it was set. B takes A's first INIT of the new epoch after its UP
   // guard and re-initializes on it. Every INIT either side sends while not
-  // UP must carry ack and mark 4095, including those formed in the first
-  // cycles of each DOWN spell.
+  // UP must carry ack and mark 4095. The lanes of one rate form their slots
+  // in step, 6 to 10 beats apart, so the write that sets LINK_CTRL is placed
+  // 0 to 7 cycles after A's lane 0 takes beat 2 of a codeword, one offset
+  // per round, and the first DOWN cycles of A meet a slot in some rounds
+  // whatever the delay to DOWN.
   task test_down_init_ack();
     gfl_hook_init_ack hook = new(env);
-    int rounds = 4;
+    int rounds = 8;
     bit [31:0] reinit_before;
     bit [31:0] reinit_after;
-    env.watchdog_limit = 150000;
+    env.watchdog_limit = 120000;
+    env.init_guard = 800;
     env.hook = hook;
     random_skew(16);
     full_load();
@@ -230,31 +234,49 @@ class gfl_lockloss_tests extends gfl_irq_tests;
 
     for (int round = 0; round < rounds; round++) begin
       int hold = rng.range(28, 128);
+      bit [31:0] status;
+      gfl_apb_req set_req;
+      gfl_apb_req clear_req;
+      longint deadline;
       longint set_at;
-      longint released_at;
       int early;
       int from_a;
       int from_b;
       env.read(1, GFL_REG_CNT_REINIT, reinit_before);
+      env.read(0, GFL_REG_LINK_STATUS, status);
       reset_event();
-      link_soft_reset(0, hold);
-      set_at = down_from[0][down_from[0].size()-1];
-      released_at = down_to[0][down_to[0].size()-1] - 2;
+
+      // SET, timed from A's lane 0
+      deadline = env.cycle + 200;
+      while (!(env.lanes[0][0].tracking && env.lanes[0][0].pos > 0 && (env.lanes[0][0].pos - 1) % 34 == 2) &&
+             env.cycle < deadline)
+        env.clocks(1);
+      set_req = env.apb[0].post(1'b1, GFL_REG_LINK_CTRL, 1, env.cycle + 1 + round, GFL_APB_ACT_SOFT_RESET, 1);
+      env.apb[0].wait_done(set_req);
+      set_at = set_req.done_cycle;
+      note_down(0, set_at, status[GFL_LS_EPOCH_LSB+:2] + 2'd1);
+
+      // CLEAR
+      env.clocks(hold);
+      clear_req = env.apb[0].post(1'b1, GFL_REG_LINK_CTRL, 0, 0, GFL_APB_ACT_SOFT_RESET, 0);
+      env.apb[0].wait_done(clear_req);
+      note_up(0, clear_req.done_cycle + 2);
       wait_back_up();
+
       env.read(1, GFL_REG_CNT_REINIT, reinit_after);
       early = hook.count_between(0, set_at, set_at + 40);
       from_a = hook.count_between(0, set_at, env.cycle);
       from_b = hook.count_between(1, set_at, env.cycle);
       $display("INFO round %0d: LINK_CTRL set at %0d and cleared at %0d, INIT flits of A %0d (%0d within 40 cycles), of B %0d",
-               round, set_at, released_at, from_a, early, from_b);
-      $display("INFO round %0d: A's first INIT flits (last beat:ack)%s", round, hook.list_between(0, set_at, set_at + 40));
+               round, set_at, clear_req.done_cycle, from_a, early, from_b);
+      $display("INFO round %0d: A's first INIT flits (last beat:ack)%s", round, hook.list_between(0, set_at, set_at + 20));
       if (early == 0) env.error($sformatf("round %0d: no INIT of A within 40 cycles of LINK_CTRL set, the case was not reached", round));
       if (from_b == 0) env.error($sformatf("round %0d: B sent no INIT while not UP", round));
       if (reinit_after != reinit_before + 1) begin
         env.error($sformatf("round %0d: B's CNT_REINIT went from %0d to %0d, one re-initialization by A's INIT expected",
                             round, reinit_before, reinit_after));
       end
-      env.clocks(env.init_guard + 1500);
+      env.clocks(env.init_guard + 300);
     end
 
     stop_traffic();
