@@ -764,15 +764,17 @@ the chain. The files are grouped by what their tests check:
        LANE_CNT_CORRECTED 4 on the lane
    * - top_down_init_ack
      - 3
-     - skew up to 16 beats, full load both ways, four link soft resets of A,
-       each cleared 30 to 130 cycles after it was set and 2,500 cycles
-       after the link came back up, so that B re-initializes on A's first
-       INIT after its UP guard
+     - INIT_GUARD 800, skew up to 16 beats, full load both ways. Eight link
+       soft resets of A, each cleared 30 to 130 cycles after it was set, the
+       write that sets LINK_CTRL placed 0 to 7 cycles (one offset per round)
+       after A's lane 0 takes beat 2 of a codeword, and the next round
+       1,100 cycles after the link is back up, so that B re-initializes on
+       A's first INIT after its UP guard
      - ack and mark 4095 in every INIT either end sends with sender-is-UP
-       0, including the INIT flits A forms in its first DOWN cycles and B
-       forms while DOWN, at least one such INIT of A leaving within 40
-       cycles of each write, B's CNT_REINIT one more after every round and
-       CNT_REINIT four at both ends, every flit delivered once
+       0, including those formed in the first DOWN cycles of A and of B,
+       at least one such INIT of A leaving within 40 cycles of each write,
+       B's CNT_REINIT one more after every round, CNT_REINIT eight at both
+       ends, every flit delivered once
    * - top_lane_rst_pulse
      - 3
      - MARKER_IVL 4, skew up to 16 beats, traffic both ways. Eight rounds,
@@ -796,6 +798,10 @@ On seed 1 it was 18 cycles in every round.
 top_irq_w1c_last_bit times its writes from two delays it measures itself,
 and the first round, in which irq must fall for exactly one cycle, shows that
 the measured delays hold.
+The lanes of one rate form their slots in step, 6 to 10 beats apart, so a
+DOWN spell of two cycles meets a slot in about one round in seven.
+top_down_init_ack therefore sweeps the write over eight offsets from A's slot
+phase rather than drawing it.
 top_lane_rst_pulse runs a lane for at least 2 cycles between two pulses,
 because through one APB port the write that sets LANE_RST again has its setup
 cycle no earlier than the cycle after the access cycle of the write that
