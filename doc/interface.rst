@@ -458,8 +458,9 @@ cycle 0 as the first cycle in which it runs. pma_tx_data is zero up to cycle
 codeword count 0, follows it.
 
 A lane that stops running does so at once. In the first cycle with the lane
-stopped pma_tx_data still shows the previous beat, and a strobe in that cycle
-takes it. From the next cycle pma_tx_data is zero and the framer keeps no
+stopped, pma_tx_data shows the beat the lane would have offered had it kept
+running (after a strobe in the cycle before, the next beat of the stream), and
+a strobe in that cycle takes it. From the next cycle pma_tx_data is zero and the framer keeps no
 state. rst_n zeroes pma_tx_data at once. The codeword in progress is cut, and
 the far RX loses lock because the zero stream decodes as a clean codeword whose
 count breaks the count rule. Flits queued for the lane or already handed to its
@@ -491,8 +492,9 @@ written into the queues as follows.
   same lanes as replays, or to any running far-locked lane when no lane with
   LANE_DATA_EN 1 is far-locked, so clearing LANE_DATA_EN also stops NAKs on a
   lane that is about to be removed.
-* Every NAK is placed twice, on two different lanes when two can take it, so
-  that one uncorrectable codeword does not cost a second NAK round.
+* Every NAK is placed twice, on two different lanes whenever another lane may
+  carry NAKs when the second copy is placed, so that one uncorrectable
+  codeword does not cost a second NAK round.
 * A lane that has stopped running takes no DATA and no NAK again until
   FAR_LANES has shown it unlocked and then locked. A far RX that has not yet
   noticed the stop still reports the lane locked, and flits placed on the
@@ -553,8 +555,9 @@ Receive
 
 After rst_n or a lane soft reset, a receive lane hunts from offset 0. At each
 offset it checks exactly 34N+1 valid beats for the marker, where N is the
-marker interval, and then slips one bit, so a hunt over all 160 offsets can
-take 160 marker periods. After a match it expects the next marker exactly one
+marker interval, and then slips one bit. A slip, a failed confirmation and a
+loss of lock each drop the beat received in their cycle, so offset o is
+reached after o(34N+1) to o(34N+2) valid beats. After a match it expects the next marker exactly one
 period later. It locks after LOCK_GOOD consecutive markers at the expected
 place, counting the first match, and a failed confirmation restarts the hunt at
 the same offset. A locked lane drops markers and passes codewords to its
@@ -570,8 +573,9 @@ A locked lane loses lock on any of these:
 The first correctable codeword after lock sets the expected count, and every
 later codeword, uncorrectable ones included, advances it by one mod 4096. A
 lane that loses lock counts one in LANE_CNT_LOCK_LOSS and hunts again from the
-same offset. A lane soft reset or rst_n unlocks the lane from the next cycle
-without counting a lock loss.
+same offset. A lane soft reset unlocks the lane from the second cycle after
+the access cycle of the write that sets its LANE_RST bit, and rst_n unlocks
+it while asserted, neither counting a lock loss.
 
 Every codeword of a locked lane is decoded. The decoder finds the error locator
 by Berlekamp-Massey, and a codeword is uncorrectable when the locator degree L
@@ -583,7 +587,10 @@ LANE_CNT_UNCORR and its five flits are dropped. A word with more than 15 errors
 can be miscorrected, as with galois, and the CRC then catches its flits.
 
 A good flit is one from a locked lane, in a codeword not flagged
-uncorrectable, whose CRC matches. Flits that fail the CRC are dropped and
+uncorrectable, whose CRC matches. A codeword passed to the decoder while its
+lane was locked counts as from a locked lane, so the flits of the codeword
+that breaks the count rule, and of codewords still in the decoder when the
+lane loses lock, are taken. Flits that fail the CRC are dropped and
 counted in CNT_CRC_ERR in every link state, except a flit whose 1024 bits are
 all zero, which is dropped without a count. No framer sends such a flit,
 because the CRC of an all-zero header and payload is not zero. It is what a
@@ -1356,8 +1363,11 @@ the ack timeout fires. A replay is the stored flit with the replay flag set,
 so its sequence number, payload and epoch are those of its first
 transmission. Replays are placed ahead of new DATA, on the lanes given under
 Transmit, so a number is never held back for the lane it was lost on. Every
-replay is placed twice, on two different lanes when two can take it, and the
-far RX drops the later copy as a duplicate. One uncorrectable codeword in 200
+replay is placed twice and the far RX drops the later copy as a duplicate.
+Both copies are offered in the same cycle. They go to two different lanes
+when two lanes that may carry replays can take a flit of the replay's bank in
+that cycle, and otherwise the second copy goes to the next lane that can take
+it, which may be the lane of the first. One uncorrectable codeword in 200
 per lane then costs a second NAK round for about one loss in 4,000 rather
 than one in 40, and a second round stalls the window for more than a loop.
 
@@ -1546,7 +1556,10 @@ Requests that meet
      - each is judged by the STATUS number rule against the last STATUS
        taken before that cycle, and FAR_LANES takes the newer of those that
        pass, the second in merge order (higher slot, then higher lane) when
-       their numbers are equal
+       their numbers are equal. Which STATUS flits that reach the ports a
+       few cycles apart are judged in one cycle is not specified. The two
+       outcomes differ only when the numbers are 32768 or more apart, which
+       a correct sender never sends
    * - Lane loses lock in the cycle its health window ends
      - the window restarts without counting as clean, the lost-lock bit is
        set, and the health-changed bit is set when the lane was healthy
