@@ -17,7 +17,8 @@ module gfl_align (
     al_start,
     al_data,
     al_locked,
-    al_ev_lock_loss
+    al_ev_lock_loss,
+    al_cw_stale
 );
 
   `include "gfl_defs.vh"
@@ -40,11 +41,13 @@ module gfl_align (
   output wire [GFL_BEAT_W-1:0] al_data;
   output wire al_locked;
   output wire al_ev_lock_loss;
+  output wire al_cw_stale;
 
   localparam integer WINDOW_W = 2 * GFL_BEAT_W;
   localparam integer OFFSET_W = 8;
   localparam integer GOOD_W = GFL_MARKER_COUNT_W;
   localparam integer UNCORR_W = GFL_LOSS_UNCORR_W;
+  localparam integer INFLIGHT_W = 3;
   localparam integer ERR_GROUPS = 8;
   localparam integer ERR_GROUP_W = GFL_MARKER_CMP_W / ERR_GROUPS;
   localparam integer GROUP_SUM_W = 5;
@@ -91,6 +94,7 @@ module gfl_align (
   reg s1_skip;
   reg s1_marker_pos;
   reg s1_start;
+  reg s1_last;
   reg s1_period_end;
   reg [GFL_BEAT_W-1:0] s1_data;
   reg [ERR_GROUPS*GROUP_SUM_W-1:0] s1_group_errs;
@@ -115,6 +119,7 @@ module gfl_align (
   reg [GFL_TIMER_W-1:0] nobeat_cnt;
   reg have_count;
   reg [GFL_LF_COUNT_W-1:0] next_count;
+  reg stale;  // the verdict leaving the decoder belongs to an earlier lock
 
   // A zero in a count register acts as 1.
   wire [GOOD_W-1:0] lock_good = (cfg_lock_good == 0) ? 1 : cfg_lock_good;
@@ -144,9 +149,10 @@ module gfl_align (
   wire verify_fail = verifying && bad_marker;
 
   // LOSS RULES
-  wire correctable = dec_cw_done && !dec_cw_uncorr;
+  wire verdict = dec_cw_done && !stale;
+  wire correctable = verdict && !dec_cw_uncorr;
   wire loss_markers = locked && bad_marker && (bad_next >= {1'b0, loss_bad});
-  wire loss_uncorr_run = locked && dec_cw_done && dec_cw_uncorr &&
+  wire loss_uncorr_run = locked && verdict && dec_cw_uncorr &&
       (uncorr_next >= {1'b0, loss_uncorr});
   wire loss_count = locked && correctable && have_count && (dec_cw_count != next_count);
   wire loss_nobeat = locked && !pma_rx_valid && (nobeat_next >= {1'b0, nobeat_timeout});
@@ -228,18 +234,21 @@ module gfl_align (
       s1_skip <= 1'b0;
       s1_marker_pos <= 1'b0;
       s1_start <= 1'b0;
+      s1_last <= 1'b0;
       s1_period_end <= 1'b0;
     end else if (cfg_lane_rst) begin
       s1_valid <= 1'b0;
       s1_skip <= 1'b0;
       s1_marker_pos <= 1'b0;
       s1_start <= 1'b0;
+      s1_last <= 1'b0;
       s1_period_end <= 1'b0;
     end else begin
       s1_valid <= pma_rx_valid;
       s1_skip <= restart;
       s1_marker_pos <= eff_marker;
       s1_start <= !eff_marker && (eff_beat == {GFL_BEAT_IDX_W{1'b0}});
+      s1_last <= eff_last_beat;
       s1_period_end <= eff_last_beat && eff_last_cw;
     end
   end
@@ -293,7 +302,7 @@ module gfl_align (
 
       if (!locked_next || !locked) begin
         uncorr_cnt <= {UNCORR_W{1'b0}};
-      end else if (dec_cw_done && dec_cw_uncorr) begin
+      end else if (verdict && dec_cw_uncorr) begin
         uncorr_cnt <= uncorr_next[UNCORR_W-1:0];
       end else if (correctable) begin
         uncorr_cnt <= {UNCORR_W{1'b0}};
@@ -313,7 +322,7 @@ module gfl_align (
       end else if (correctable) begin
         have_count <= 1'b1;
         next_count <= dec_cw_count + 1'b1;
-      end else if (dec_cw_done) begin
+      end else if (verdict) begin
         next_count <= next_count + 1'b1;
       end
     end
@@ -322,6 +331,7 @@ module gfl_align (
   // OUTPUT
   reg al_valid_r;
   reg al_start_r;
+  reg al_last_r;
   reg [GFL_BEAT_W-1:0] al_data_r;
   reg al_locked_r;
   reg al_ev_lock_loss_r;
@@ -332,16 +342,19 @@ module gfl_align (
     if (!rst_n) begin
       al_valid_r <= 1'b0;
       al_start_r <= 1'b0;
+      al_last_r <= 1'b0;
       al_locked_r <= 1'b0;
       al_ev_lock_loss_r <= 1'b0;
     end else if (cfg_lane_rst) begin
       al_valid_r <= 1'b0;
       al_start_r <= 1'b0;
+      al_last_r <= 1'b0;
       al_locked_r <= 1'b0;
       al_ev_lock_loss_r <= 1'b0;
     end else begin
       al_valid_r <= pass;
       al_start_r <= pass && s1_start;
+      al_last_r <= pass && s1_last;
       al_locked_r <= locked_next;
       al_ev_lock_loss_r <= loss;
     end
@@ -353,10 +366,42 @@ module gfl_align (
     end
   end
 
+  // CODEWORDS IN THE DECODER
+  // A correcting codeword spends about 74 cycles in the decoder, so verdicts
+  // of codewords passed before a loss of lock can arrive after a quick
+  // relock. At a loss every codeword still in the decoder is marked stale,
+  // and its verdict is ignored by the loss rules and the health window.
+  reg [INFLIGHT_W-1:0] inflight;
+  reg [INFLIGHT_W-1:0] stale_cnt;
+
+  wire cw_passed = al_valid_r && al_last_r;
+  wire [INFLIGHT_W-1:0] inflight_next = inflight + {{(INFLIGHT_W - 1) {1'b0}}, cw_passed} -
+      {{(INFLIGHT_W - 1) {1'b0}}, dec_cw_done};
+  wire stale_done = dec_cw_done && stale;
+  wire [INFLIGHT_W-1:0] stale_next = loss ? inflight_next :
+      stale_cnt - {{(INFLIGHT_W - 1) {1'b0}}, stale_done};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inflight <= {INFLIGHT_W{1'b0}};
+      stale_cnt <= {INFLIGHT_W{1'b0}};
+      stale <= 1'b0;
+    end else if (cfg_lane_rst) begin
+      inflight <= {INFLIGHT_W{1'b0}};
+      stale_cnt <= {INFLIGHT_W{1'b0}};
+      stale <= 1'b0;
+    end else begin
+      inflight <= inflight_next;
+      stale_cnt <= stale_next;
+      stale <= (stale_next != {INFLIGHT_W{1'b0}});
+    end
+  end
+
   assign al_valid = al_valid_r;
   assign al_start = al_start_r;
   assign al_data = al_data_r;
   assign al_locked = al_locked_r;
   assign al_ev_lock_loss = al_ev_lock_loss_r;
+  assign al_cw_stale = stale;
 
 endmodule

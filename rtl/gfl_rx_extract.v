@@ -22,6 +22,7 @@ module gfl_rx_extract #(
     cfg_health_clean,
     al_locked,
     al_ev_lock_loss,
+    al_cw_stale,
     dec_valid,
     dec_data,
     dec_first,
@@ -80,6 +81,7 @@ module gfl_rx_extract #(
   input wire [GFL_HEALTH_CLEAN_W-1:0] cfg_health_clean;
   input wire [NUM_LANES-1:0] al_locked;
   input wire [NUM_LANES-1:0] al_ev_lock_loss;
+  input wire [NUM_LANES-1:0] al_cw_stale;
   input wire [NUM_LANES-1:0] dec_valid;
   input wire [NUM_LANES*GFL_BEAT_W-1:0] dec_data;
   input wire [NUM_LANES-1:0] dec_first;
@@ -263,6 +265,7 @@ module gfl_rx_extract #(
       .cfg_health_clean (cfg_health_clean),
       .al_locked        (al_locked),
       .al_ev_lock_loss  (al_ev_lock_loss),
+      .al_cw_stale      (al_cw_stale),
       .dec_valid        (dec_valid),
       .dec_last         (dec_last),
       .dec_uncorr       (dec_uncorr),

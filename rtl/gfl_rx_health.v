@@ -11,6 +11,7 @@ module gfl_rx_health #(
     cfg_health_clean,
     al_locked,
     al_ev_lock_loss,
+    al_cw_stale,
     dec_valid,
     dec_last,
     dec_uncorr,
@@ -42,6 +43,7 @@ module gfl_rx_health #(
   input wire [GFL_HEALTH_CLEAN_W-1:0] cfg_health_clean;
   input wire [NL-1:0] al_locked;
   input wire [NL-1:0] al_ev_lock_loss;
+  input wire [NL-1:0] al_cw_stale;
   input wire [NL-1:0] dec_valid;
   input wire [NL-1:0] dec_last;
   input wire [NL-1:0] dec_uncorr;
@@ -74,7 +76,8 @@ module gfl_rx_health #(
       reg [RUN_W-1:0] run_q;  // clean windows in a row
 
       // WINDOW STEP
-      wire codeword_done = dec_valid[lane_index] && dec_last[lane_index];
+      wire codeword_done = dec_valid[lane_index] && dec_last[lane_index] &&
+          !al_cw_stale[lane_index];
       wire [CORR_COUNT_W-1:0] corr_count = dec_corr_count[lane_index*CORR_COUNT_W+:CORR_COUNT_W];
       wire [CORR_W:0] corr_next = {1'b0, corr_q} + {{(CORR_W + 1 - CORR_COUNT_W) {1'b0}}, corr_count};
       wire [COUNT_W-1:0] uncorr_next = uncorr_q + {{(COUNT_W - 1) {1'b0}}, dec_uncorr[lane_index]};
@@ -84,8 +87,9 @@ module gfl_rx_health #(
       wire run_done = (run_next >= clean_limit);
 
       // WINDOW AND HEALTH BIT
-      // The window is held restarted while the lane is unlocked, so codewords
-      // still leaving the decoder after a loss of lock count in no window.
+      // The window is held restarted while the lane is unlocked, and the
+      // aligner flags codewords passed to the decoder before the last loss of
+      // lock, so no codeword of an earlier lock counts in a window.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           codewords_q          <= {COUNT_W{1'b0}};

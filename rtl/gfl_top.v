@@ -144,6 +144,7 @@ module gfl_top #(
   wire [      NL*GFL_BEAT_W-1:0] al_data;
   wire [                 NL-1:0] al_locked;
   wire [                 NL-1:0] al_ev_lock_loss;
+  wire [                 NL-1:0] al_cw_stale;
   wire [                 NL-1:0] dec_valid;
   wire [      NL*GFL_BEAT_W-1:0] dec_data;
   wire [                 NL-1:0] dec_first;
@@ -423,7 +424,8 @@ module gfl_top #(
           .al_start          (al_start[lane]),
           .al_data           (al_data[lane*GFL_BEAT_W+:GFL_BEAT_W]),
           .al_locked         (al_locked[lane]),
-          .al_ev_lock_loss   (al_ev_lock_loss[lane])
+          .al_ev_lock_loss   (al_ev_lock_loss[lane]),
+          .al_cw_stale       (al_cw_stale[lane])
       );
 
       gfl_rs_dec u_rs_dec (
@@ -464,6 +466,7 @@ module gfl_top #(
       .cfg_health_clean     (cfg_health_clean),
       .al_locked            (al_locked),
       .al_ev_lock_loss      (al_ev_lock_loss),
+      .al_cw_stale          (al_cw_stale),
       .dec_valid            (dec_valid),
       .dec_data             (dec_data),
       .dec_first            (dec_first),

@@ -30,6 +30,7 @@ module tb_enc_align;
   logic [GFL_BEAT_W-1:0] al_data;
   logic al_locked;
   logic al_ev_lock_loss;
+  logic al_cw_stale;
 
   gfl_fec_enc #(
       .LANE_ID(LANE_ID)
@@ -64,7 +65,8 @@ module tb_enc_align;
       .al_start          (al_start),
       .al_data           (al_data),
       .al_locked         (al_locked),
-      .al_ev_lock_loss   (al_ev_lock_loss)
+      .al_ev_lock_loss   (al_ev_lock_loss),
+      .al_cw_stale       (al_cw_stale)
   );
 
   int seed;

@@ -6,7 +6,11 @@ module gfl_align_checker (
     input logic al_valid,
     input logic al_start,
     input logic al_locked,
-    input logic al_ev_lock_loss
+    input logic al_ev_lock_loss,
+    input logic dec_cw_done,
+    input logic al_cw_stale,
+    input logic [2:0] inflight,
+    input logic [2:0] stale_cnt
 );
 
   localparam int CW_BEATS = 34;
@@ -52,6 +56,27 @@ module gfl_align_checker (
   a_beat_in_codeword :
   assert property (@(posedge clk) disable iff (!rst_n)
       al_valid && !al_start |-> seen_start && beats < CW_BEATS);
+
+  // CODEWORDS IN THE DECODER
+  // The decoder queues four whole codewords, with one more leaving and one
+  // in its syndrome stage, and returns a verdict only for a codeword it was
+  // given in full.
+  a_inflight_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) inflight <= 3'd6);
+
+  a_verdict_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_cw_done |-> inflight != 3'd0);
+
+  a_stale_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) stale_cnt <= inflight);
+
+  a_stale_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) al_cw_stale == (stale_cnt != 3'd0));
+
+  a_stale_after_loss :
+  assert property (@(posedge clk) disable iff (!rst_n) al_cw_stale |-> !al_locked || $past(
+      al_cw_stale
+  ));
 
 endmodule
 

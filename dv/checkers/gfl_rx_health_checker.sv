@@ -19,6 +19,7 @@ module gfl_rx_health_checker #(
     input logic [CLEAN_W-1:0] cfg_health_clean,
     input logic [NUM_LANES-1:0] al_locked,
     input logic [NUM_LANES-1:0] al_ev_lock_loss,
+    input logic [NUM_LANES-1:0] al_cw_stale,
     input logic [NUM_LANES-1:0] dec_valid,
     input logic [NUM_LANES-1:0] dec_last,
     input logic [NUM_LANES-1:0] dec_uncorr,
@@ -33,8 +34,8 @@ module gfl_rx_health_checker #(
 );
 
   // WINDOW MODEL
-  // Codewords that leave the decoder while the lane is unlocked count in no
-  // window, as in the unit.
+  // Codewords that leave the decoder while the lane is unlocked, or that the
+  // aligner flags as passed before the last loss of lock, count in no window.
   int codewords[NUM_LANES];
   int corrected[NUM_LANES];
   int uncorrectable[NUM_LANES];
@@ -54,7 +55,7 @@ module gfl_rx_health_checker #(
     window_length = (cfg_health_window == '0) ? 1 : int'(cfg_health_window);
     clean_needed  = (cfg_health_clean == '0) ? 1 : int'(cfg_health_clean);
     for (int l = 0; l < NUM_LANES; l++) begin
-      done[l] = dec_valid[l] && dec_last[l] && al_locked[l] && !cfg_lane_rst[l];
+      done[l] = dec_valid[l] && dec_last[l] && !al_cw_stale[l] && al_locked[l] && !cfg_lane_rst[l];
       turns_bad[l] = done[l] && (corrected[l] + int'(dec_corr_count[l*CORR_COUNT_W+:CORR_COUNT_W]) > int'(cfg_health_corr) ||
                                  uncorrectable[l] + int'(dec_uncorr[l]) > int'(cfg_health_uncorr));
       window_end[l] = done[l] && codewords[l] + 1 >= window_length;
@@ -107,7 +108,8 @@ module gfl_rx_health_checker #(
     for (int l = 0; l < NUM_LANES; l++) begin
       lane_id[l]  = ex_lane_id[l*LANE_W+:LANE_W];
       field_id[l] = dec_lane_field[l*FIELD_W+:LANE_W];
-      id_load[l]  = dec_valid[l] && dec_last[l] && !dec_uncorr[l] && al_locked[l] && !id_valid_q[l];
+      id_load[l]  = dec_valid[l] && dec_last[l] && !al_cw_stale[l] && !dec_uncorr[l] && al_locked[l] &&
+                    !id_valid_q[l];
     end
   end
 

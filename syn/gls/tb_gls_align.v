@@ -28,6 +28,7 @@ module tb_gls_align;
   wire [GFL_BEAT_W-1:0] al_data;
   wire al_locked;
   wire al_ev_lock_loss;
+  wire al_cw_stale;
 
   gfl_align u_dut (
       .clk               (clk),
@@ -47,11 +48,12 @@ module tb_gls_align;
       .al_start          (al_start),
       .al_data           (al_data),
       .al_locked         (al_locked),
-      .al_ev_lock_loss   (al_ev_lock_loss)
+      .al_ev_lock_loss   (al_ev_lock_loss),
+      .al_cw_stale       (al_cw_stale)
   );
 
   // Control outputs only, because al_data is undefined while al_valid is low
-  wire [3:0] control_all = {al_valid, al_start, al_locked, al_ev_lock_loss};
+  wire [4:0] control_all = {al_valid, al_start, al_locked, al_ev_lock_loss, al_cw_stale};
 
   task check_known;
     input [8*48-1:0] what;

@@ -18,6 +18,7 @@ module tb_gls_rx_health;
   reg [GFL_HEALTH_CLEAN_W-1:0] cfg_health_clean;
   reg [NUM_LANES-1:0] al_locked;
   reg [NUM_LANES-1:0] al_ev_lock_loss;
+  reg [NUM_LANES-1:0] al_cw_stale;
   reg [NUM_LANES-1:0] dec_valid;
   reg [NUM_LANES-1:0] dec_last;
   reg [NUM_LANES-1:0] dec_uncorr;
@@ -41,6 +42,7 @@ module tb_gls_rx_health;
       .cfg_health_clean (cfg_health_clean),
       .al_locked        (al_locked),
       .al_ev_lock_loss  (al_ev_lock_loss),
+      .al_cw_stale      (al_cw_stale),
       .dec_valid        (dec_valid),
       .dec_last         (dec_last),
       .dec_uncorr       (dec_uncorr),
@@ -78,6 +80,7 @@ module tb_gls_rx_health;
       end
       al_ev_lock_loss = al_locked & ~locked_next;
       al_locked = locked_next;
+      al_cw_stale = ({$random(seed)} % 8) == 0 ? $random(seed) : {NUM_LANES{1'b0}};
       cfg_lane_rst = ({$random(seed)} % 53) == 0 ? $random(seed) : {NUM_LANES{1'b0}};
       dec_valid = $random(seed);
       dec_last = $random(seed);
@@ -98,6 +101,7 @@ module tb_gls_rx_health;
     cfg_health_clean = 2;
     al_locked = {NUM_LANES{1'b0}};
     al_ev_lock_loss = {NUM_LANES{1'b0}};
+    al_cw_stale = {NUM_LANES{1'b0}};
     dec_valid = {NUM_LANES{1'b0}};
     dec_last = {NUM_LANES{1'b0}};
     dec_uncorr = {NUM_LANES{1'b0}};
