@@ -27,6 +27,7 @@ module tb_align;
   logic [GFL_BEAT_W-1:0] al_data;
   logic al_locked;
   logic al_ev_lock_loss;
+  logic al_cw_stale;
 
   gfl_align u_dut (
       .clk               (clk),
@@ -46,7 +47,44 @@ module tb_align;
       .al_start          (al_start),
       .al_data           (al_data),
       .al_locked         (al_locked),
-      .al_ev_lock_loss   (al_ev_lock_loss)
+      .al_ev_lock_loss   (al_ev_lock_loss),
+      .al_cw_stale       (al_cw_stale)
+  );
+
+  // HEALTH WINDOW AND LANE ID
+  logic [GFL_HEALTH_WINDOW_W-1:0] cfg_health_window;
+  logic [GFL_HEALTH_UNCORR_W-1:0] cfg_health_uncorr;
+  logic [GFL_HEALTH_CORR_W-1:0] cfg_health_corr;
+  logic [GFL_HEALTH_CLEAN_W-1:0] cfg_health_clean;
+  logic [GFL_CORR_COUNT_W-1:0] dec_corr_count;
+  logic [GFL_LF_W-1:0] dec_lane_field;
+  logic ex_lane_healthy;
+  logic [GFL_LANE_W-1:0] ex_lane_id;
+  logic [GFL_STATUS_MASK_W-1:0] ex_local_locked;
+  logic [GFL_STATUS_MASK_W-1:0] ex_local_healthy;
+
+  gfl_rx_health #(
+      .NUM_LANES(1)
+  ) u_health (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg_lane_rst     (cfg_lane_rst),
+      .cfg_health_window(cfg_health_window),
+      .cfg_health_uncorr(cfg_health_uncorr),
+      .cfg_health_corr  (cfg_health_corr),
+      .cfg_health_clean (cfg_health_clean),
+      .al_locked        (al_locked),
+      .al_ev_lock_loss  (al_ev_lock_loss),
+      .al_cw_stale      (al_cw_stale),
+      .dec_valid        (dec_cw_done),
+      .dec_last         (dec_cw_done),
+      .dec_uncorr       (dec_cw_uncorr),
+      .dec_corr_count   (dec_corr_count),
+      .dec_lane_field   (dec_lane_field),
+      .ex_lane_healthy  (ex_lane_healthy),
+      .ex_lane_id       (ex_lane_id),
+      .ex_local_locked  (ex_local_locked),
+      .ex_local_healthy (ex_local_healthy)
   );
 
   string test_name;
@@ -176,17 +214,28 @@ module tb_align;
   end
 
   // OUTPUT MONITOR AND DECODER MODEL
+  // Each verdict records the lock its codeword was passed in, so the
+  // testbench knows which verdicts belong to the present lock.
   typedef struct {
     longint due;
     bit uncorr;
     bit skipped;
     logic [GFL_LF_COUNT_W-1:0] count;
+    logic [GFL_LANE_W-1:0] lane_id;
+    logic [GFL_CORR_COUNT_W-1:0] corr;
+    int lock;
   } verdict_t;
 
   verdict_t verdicts[$];
   int uncorr_plan[$];
   int count_bias;
   bit count_skip_once;
+  int skip_by;
+  int dec_delay;
+  logic [GFL_LANE_W-1:0] far_lane_id;
+  int corr_symbols;
+  int fresh_done;
+  int lock_number;
   longint skip_verdict_cycle;
   longint uncorr_loss_cycle;
   int uncorr_run;
@@ -217,6 +266,8 @@ module tb_align;
     if (al_locked && !locked_q) begin
       lock_count <= lock_count + 1;
       first_after_lock = 1;
+      lock_number++;
+      fresh_done = 0;
     end
     if (al_ev_lock_loss) begin
       loss_count <= loss_count + 1;
@@ -262,12 +313,15 @@ module tb_align;
           last_done_cw = mon_cw;
           have_done = 1;
           cw_ok <= cw_ok + 1;
-          v.due = cycle + longint'(DEC_DELAY);
+          v.due = cycle + longint'(dec_delay);
           v.uncorr = (uncorr_plan.size() > 0) ? bit'(uncorr_plan.pop_front()) : 1'b0;
           v.count = GFL_LF_COUNT_W'(int'(mon_count) + count_bias);
+          v.lane_id = far_lane_id;
+          v.corr = v.uncorr ? '0 : GFL_CORR_COUNT_W'(corr_symbols);
+          v.lock = lock_number;
           v.skipped = count_skip_once && !v.uncorr;
           if (v.skipped) begin
-            v.count = v.count + 1'b1;
+            v.count = v.count + GFL_LF_COUNT_W'(skip_by);
             count_skip_once = 0;
           end
           verdicts.push_back(v);
@@ -275,14 +329,25 @@ module tb_align;
       end
     end
 
-    dec_cw_done   <= 1'b0;
-    dec_cw_uncorr <= 1'($urandom);
-    dec_cw_count  <= GFL_LF_COUNT_W'($urandom);
-    if (verdicts.size() > 0 && verdicts[0].due <= cycle) begin
+    // A lane reset empties the decoder, as in gfl_rs_dec.
+    dec_cw_done    <= 1'b0;
+    dec_cw_uncorr  <= 1'($urandom);
+    dec_cw_count   <= GFL_LF_COUNT_W'($urandom);
+    dec_corr_count <= GFL_CORR_COUNT_W'($urandom);
+    dec_lane_field <= GFL_LF_W'($urandom);
+    if (cfg_lane_rst) begin
+      verdicts.delete();
+    end else if (verdicts.size() > 0 && verdicts[0].due <= cycle) begin
       automatic verdict_t v = verdicts.pop_front();
-      dec_cw_done   <= 1'b1;
-      dec_cw_uncorr <= v.uncorr;
-      if (!v.uncorr) dec_cw_count <= v.count;
+      dec_cw_done    <= 1'b1;
+      dec_cw_uncorr  <= v.uncorr;
+      dec_corr_count <= v.corr;
+      if (!v.uncorr) begin
+        dec_cw_count <= v.count;
+        dec_lane_field[GFL_LF_COUNT_LSB+:GFL_LF_COUNT_W] <= v.count;
+        dec_lane_field[GFL_LF_LANE_LSB+:GFL_LANE_W] <= v.lane_id;
+      end
+      if (v.lock == lock_number && al_locked) fresh_done++;
       if (v.skipped) skip_verdict_cycle = cycle;
       uncorr_run = v.uncorr ? uncorr_run + 1 : 0;
       if (uncorr_run == int'(cfg_loss_uncorr)) uncorr_loss_cycle = cycle;
@@ -545,6 +610,105 @@ module tb_align;
     check_losses(0, "interval 1024");
   endtask
 
+  // A loss of lock with verdicts still in the decoder and a quick relock.
+  // The verdicts of the old lock arrive after the relock, with corrected
+  // symbols or uncorrectable flags that would spoil the first health window,
+  // and with the old counts and lane ID. Only the first loss may count, and
+  // the count rule, lane ID and health window start from the new lock.
+  task automatic test_stale_verdicts();
+    int stale_late = 0;
+    valid_pct = 95;
+    dec_delay = 150;
+    cfg_health_window = 4;
+    cfg_health_uncorr = 0;
+    cfg_health_corr = 10;
+    cfg_health_clean = 1;
+    for (int run = 0; run < 32; run++) begin
+      int n = 1 + run % 2;
+      int good = 1 + (run / 2) % 2;
+      int uncorr = (run / 4) % 4;
+      bit by_count = (run / 16) % 2;
+      bit stale_uncorr = run % 3 == 0;
+      int losses;
+      int old_lock;
+      logic [GFL_LANE_W-1:0] new_id;
+      string where;
+
+      // the stream restarts at a marker for the new interval
+      src_on = 0;
+      tick();
+      configure(n, good, 3, uncorr, 1024);
+      tx_cw = (tx_cw + 2) / 2 * 2;
+      tx_beat = 0;
+      tx_cw_in_ivl = 0;
+      tx_at_marker = 1;
+      src_on = 1;
+      where = $sformatf("interval %0d, lock_good %0d, loss_uncorr %0d, %s", n, good, uncorr,
+                        by_count ? "count jump" : "uncorrectable run");
+      lane_offset = $urandom_range(0, 7);
+      far_lane_id = GFL_LANE_W'($urandom);
+      corr_symbols = 0;
+      uncorr_plan.delete();
+      lane_reset();
+      wait_lock(0);
+      wait_codewords(6);
+      losses = loss_count;
+      old_lock = lock_number;
+
+      // codewords in flight at the loss spoil a window if counted
+      if (by_count) begin
+        corr_symbols = 4;
+        skip_by = 3;
+        count_skip_once = 1;
+        uncorr_plan.push_back(0);
+      end else begin
+        repeat ((uncorr == 0) ? 1 : uncorr) uncorr_plan.push_back(1);
+      end
+      repeat (6) uncorr_plan.push_back(stale_uncorr ? 1 : 0);
+      if (!stale_uncorr) corr_symbols = 15;
+      while (loss_count == losses) tick();
+      uncorr_plan.delete();
+      corr_symbols = 0;
+      skip_by = 1;
+      new_id = far_lane_id + 1'b1;
+      far_lane_id = new_id;
+
+      wait_lock(lane_offset);
+      foreach (verdicts[i]) if (verdicts[i].lock == old_lock) stale_late++;
+      if (ex_lane_healthy) fail({where, ": healthy at relock"});
+      while (!ex_lane_healthy && loss_count == losses + 1) begin
+        tick();
+        if (fresh_done > int'(cfg_health_window)) begin
+          fail($sformatf("%s: not healthy after %0d codewords of the new lock", where, fresh_done));
+          break;
+        end
+      end
+      if (ex_lane_healthy && fresh_done != int'(cfg_health_window)) begin
+        fail($sformatf("%s: healthy after %0d codewords of the new lock", where, fresh_done));
+      end
+      if (ex_local_locked != GFL_STATUS_MASK_W'(1) << new_id) begin
+        fail($sformatf("%s: lane ID mask %02h, far lane %0d", where, ex_local_locked, new_id));
+      end
+      wait_codewords(4);
+      if (!al_locked) fail({where, ": unlocked after the relock"});
+      check_losses(losses + 1, where);
+
+      // the count rule runs from the first codeword of the new lock
+      losses = loss_count;
+      count_skip_once = 1;
+      skip_verdict_cycle = 0;
+      while (skip_verdict_cycle == 0) tick();
+      repeat (4) tick();
+      check_losses(losses + 1, {where, ", count skip after the relock"});
+      if (loss_cycle != skip_verdict_cycle + 2) begin
+        fail($sformatf("%s: count skip at cycle %0d, lock lost at %0d", where, skip_verdict_cycle,
+                       loss_cycle));
+      end
+    end
+    $display("verdicts of an earlier lock still in the decoder at a relock: %0d", stale_late);
+    if (stale_late == 0) fail("no verdict of an earlier lock arrived after a relock");
+  endtask
+
   // WATCHDOG
   initial begin
     longint max_cycles;
@@ -573,6 +737,16 @@ module tb_align;
     beats_sent = 0;
     count_bias = 0;
     count_skip_once = 0;
+    skip_by = 1;
+    dec_delay = DEC_DELAY;
+    far_lane_id = '0;
+    corr_symbols = 0;
+    fresh_done = 0;
+    lock_number = 0;
+    cfg_health_window = 8;
+    cfg_health_uncorr = 1;
+    cfg_health_corr = 100;
+    cfg_health_clean = 1;
     uncorr_run = 0;
     lock_count = 0;
     loss_count = 0;
@@ -603,6 +777,7 @@ module tb_align;
       "timeout": test_timeout();
       "lane_reset": test_lane_reset();
       "ivl1024": test_ivl1024();
+      "stale_verdicts": test_stale_verdicts();
       default: fail({"unknown test ", test_name});
     endcase
 

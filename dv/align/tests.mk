@@ -1,9 +1,10 @@
 ALIGN_BUILD := $(BUILD)/align
 ALIGN_BIN := $(ALIGN_BUILD)/Vtb_align
-ALIGN_SRCS := rtl/gfl_align.v dv/checkers/gfl_align_checker.sv dv/align/tb_align.sv
+ALIGN_SRCS := rtl/gfl_align.v rtl/gfl_rx_health.v dv/checkers/gfl_align_checker.sv \
+	dv/checkers/gfl_rx_health_checker.sv dv/align/tb_align.sv
 
 ALIGN_TESTS := align_offsets_low align_offsets_high align_gap_marker align_hysteresis \
-	align_dec_feedback align_timeout align_lane_reset align_ivl1024
+	align_dec_feedback align_timeout align_lane_reset align_ivl1024 align_stale_verdicts
 TESTS += $(ALIGN_TESTS) align_enc_loop
 
 # Framer output through a lane model into the aligner
@@ -19,6 +20,7 @@ align_seed_dec_feedback := 15
 align_seed_timeout := 16
 align_seed_lane_reset := 17
 align_seed_ivl1024 := 18
+align_seed_stale_verdicts := 20
 
 $(ALIGN_BIN): $(ALIGN_SRCS) rtl/include/gfl_defs.vh
 	@mkdir -p $(ALIGN_BUILD)
