@@ -189,6 +189,16 @@ The aligner takes every verdict (dec_valid & dec_last) with dec_uncorr and the
 lane field's codeword count for the uncorrectable-run and count loss rules,
 and ignores verdicts while it is not locked.
 
+A correcting codeword leaves the decoder 107 cycles after its last beat, so
+verdicts of codewords passed before a loss of lock can still arrive after a
+relock one marker period later. The aligner counts the codewords in the decoder (inflight,
+from the last beat in to the verdict, at most six), and at a loss of lock
+copies that count to stale_cnt. While stale_cnt is not zero every verdict is
+stale and counts it down. al_cw_stale, registered beside it, is high while the
+next verdict is stale. Stale verdicts drive none of the loss rules, the
+expected count or, through al_cw_stale, the health window and lane ID of
+gfl_rx_health. Their flits are still delivered.
+
 Resequencer writes (gfl_rx_extract to gfl_reseq)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -740,6 +750,8 @@ Each lane takes, in this order of priority:
 * al_locked low: the window is held restarted, and with al_ev_lock_loss the
   run restarts and the bit clears. Codewords that the decoder still sends
   after a loss of lock therefore count in no window.
+* al_cw_stale high: the verdict is of a codeword passed before the last loss
+  of lock and is ignored, even when the lane has relocked.
 * a verdict: a codeword that makes the window bad clears the bit and the run,
   the one that ends the window included. A window that ends clean adds one to
   the run and sets the bit once the run reaches HEALTH_CLEAN.
@@ -761,8 +773,8 @@ takes healthy_q ANDed with al_locked, so both masks drop the lane in the cycle
 after LANE_LOCK falls and no STATUS reports a lane healthy and not locked.
 
 id_q and its valid bit id_valid_q are loaded together by the first correctable
-codeword of a locked lane whose valid bit is low, and the valid bit clears
-while the lane is unlocked. Later lane fields are ignored, because no CRC
+codeword of a locked lane whose valid bit is low and whose verdict is not
+stale, and the valid bit clears while the lane is unlocked. Later lane fields are ignored, because no CRC
 covers them and a miscorrected codeword would otherwise move the lane ID and
 both masks.
 

@@ -570,8 +570,12 @@ A locked lane loses lock on any of these:
 The first correctable codeword after lock sets the expected count, and every
 later codeword, uncorrectable ones included, advances it by one mod 4096. A
 lane that loses lock counts one in LANE_CNT_LOCK_LOSS and hunts again from the
-same offset. A lane soft reset or rst_n unlocks the lane from the next cycle
-without counting a lock loss.
+same offset. The loss rules, the expected count, the lane ID and the health
+window take only codewords passed to the decoder in the current lock. A
+codeword still in the decoder at a loss of lock counts in none of them, even
+when it leaves after the lane has relocked, but its flits are delivered as
+those of a locked lane. A lane soft reset or rst_n unlocks the lane from the
+next cycle without counting a lock loss.
 
 Every codeword of a locked lane is decoded. The decoder finds the error locator
 by Berlekamp-Massey, and a codeword is uncorrectable when the locator degree L
@@ -622,12 +626,12 @@ either. A lane is healthy while it is locked and its health bit is set:
 
 A bad window restarts the run of clean windows from zero. A loss of lock and a
 lane soft reset restart the window and the run, so a lane that relocks counts
-HEALTH_CLEAN clean windows before it is healthy again. A codeword that leaves
-the decoder while its lane is unlocked (one still in the decoder when the lane
-lost lock) is counted in the lane counters and can raise UNCORR, but it counts
-in no health window. rst_n restarts the window and sets the bit, so every lane
-is healthy from its first lock after rst_n. When a window ends in the codeword
-that makes it bad, it counts as bad.
+HEALTH_CLEAN clean windows before it is healthy again. A codeword that was
+still in the decoder when the lane lost lock is counted in the lane counters
+and can raise UNCORR, but it counts in no health window. rst_n restarts the
+window and sets the bit, so every lane is healthy from its first lock after
+rst_n. When a window ends in the codeword that makes it bad, it counts as
+bad.
 
 LOCAL_LANES changes in the cycle after the first cycle in which
 LANE_CNT_CODEWORDS reads a count that includes the codeword that makes a

@@ -894,6 +894,12 @@ Unit tests
      - lane soft reset, which unlocks without counting and hunts from offset 0
    * - align_ivl1024
      - one lock at the 1024 interval from an offset near zero
+   * - align_stale_verdicts
+     - a loss of lock by an uncorrectable run or a count jump with verdicts
+       still in the decoder, and a relock before they arrive, at intervals 1
+       and 2, LOCK_GOOD 1 and 2 and LOSS_UNCORR 0 to 3. One loss, the health
+       window and lane ID of gfl_rx_health from the new lock, and the count
+       rule from its first codeword
    * - align_enc_loop
      - the framer through a lane model into the aligner, a disabled framer
        whose zero stream ends the lock at once, and relock from count 0

@@ -367,10 +367,10 @@ module gfl_align (
   end
 
   // CODEWORDS IN THE DECODER
-  // A correcting codeword spends about 74 cycles in the decoder, so verdicts
-  // of codewords passed before a loss of lock can arrive after a quick
-  // relock. At a loss every codeword still in the decoder is marked stale,
-  // and its verdict is ignored by the loss rules and the health window.
+  // A correcting codeword leaves the decoder 107 cycles after its last beat,
+  // so verdicts of codewords passed before a loss of lock can arrive after a
+  // quick relock. At a loss every codeword still in the decoder is marked
+  // stale, and its verdict is ignored by the loss rules and the health window.
   reg [INFLIGHT_W-1:0] inflight;
   reg [INFLIGHT_W-1:0] stale_cnt;
 
