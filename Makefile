@@ -27,7 +27,7 @@ COV_DIR := $(BUILD)/coverage
 # longest tests in LONG_TESTS, which are started first
 TESTS :=
 LONG_TESTS :=
-LINT_BUILDS := rtl/gfl_top.f
+LINT_BUILDS := $(sort $(wildcard rtl/*.f))
 
 -include $(sort $(wildcard dv/*/tests.mk))
 -include model/model.mk
@@ -45,13 +45,16 @@ all: lint test elab
 # whole set of format constants from gfl_defs.vh and uses only some of them.
 LINT_WAIVERS := -Wno-UNUSEDPARAM
 
+# Each file list in rtl/ is a shipped build whose top is the file's base name.
+# Warnings fail the target in both tools.
 lint:
+	@if [ -z "$(LINT_BUILDS)" ]; then echo "lint: no file lists in rtl/"; exit 1; fi
 	@set -e; for f in $(LINT_BUILDS); do \
 	  top=$$(basename $$f .f); \
 	  echo "lint: verilator -Wall $$f"; \
 	  $(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) -f $$f --top-module $$top; \
 	  echo "lint: slang $$f"; \
-	  slang -Weverything -Wno-unused-parameter --top $$top -f $$f -q; \
+	  slang -Weverything -Werror -Wno-unused-parameter --top $$top -f $$f -q; \
 	done
 
 # TEST
