@@ -17,10 +17,15 @@ module gfl_fec_enc_checker (
   localparam int MIN_REQ_GAP = 6;
 
   // REQUEST SPACING
+  // The count restarts while the lane is stopped, because the first request
+  // of the new stream can follow the last one of the old stream by fewer
+  // than MIN_REQ_GAP cycles. The stop clears the lane queue in between.
   int unsigned since_req;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      since_req <= MIN_REQ_GAP;
+    end else if (!running) begin
       since_req <= MIN_REQ_GAP;
     end else if (enc_slot_req) begin
       since_req <= 1;
