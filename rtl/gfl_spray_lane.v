@@ -212,12 +212,17 @@ module gfl_spray_lane (
   wire [GFL_HDR_W-1:0] base_hdr = base_flit[0+:GFL_HDR_W];
   wire [GFL_PAYLOAD_W-1:0] payload = base_flit[GFL_PAYLOAD_LSB+:GFL_PAYLOAD_W];
   wire [GFL_CRC_W-1:0] base_crc = base_flit[GFL_CRC_LSB+:GFL_CRC_W];
+
+  // Marks and ack are forced to 4095 through a flush. The delivered ack is
+  // only cleared at the edge after the flush starts, so it would otherwise
+  // go out in the first DOWN slot.
   wire [GFL_SEQ_W-1:0] null_mark = lc_flush ? GFL_SEQ_NONE : lane_mark;
+  wire [GFL_SEQ_W-1:0] ack = lc_flush ? GFL_SEQ_NONE : rs_delivered_ack;
   wire [GFL_SEQ_W-1:0] mark = take ? base_hdr[GFL_HDR_SEQ_LSB+:GFL_SEQ_W] : null_mark;
   wire [GFL_SEQ_W-1:0] fold_seq = is_data ? {GFL_SEQ_W{1'b0}} : mark;
   wire [GFL_EPOCH_W-1:0] fold_epoch = is_data ? {GFL_EPOCH_W{1'b0}} : lc_epoch;
   wire [GFL_HDR_W-1:0] fold_hdr = {
-    2'b00, fold_epoch, is_replay, 3'b000, rs_delivered_ack, fold_seq
+    2'b00, fold_epoch, is_replay, 3'b000, ack, fold_seq
   };
   wire [GFL_HDR_W-1:0] slot_hdr = base_hdr | fold_hdr;
   wire [GFL_CRC_W-1:0] fold_crc;

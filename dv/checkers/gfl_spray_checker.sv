@@ -8,6 +8,7 @@ module gfl_spray_checker #(
     input wire                   lc_reinit_next,
     input wire                   cfg_link_rst_set,
     input wire                   lc_link_up,
+    input wire [            1:0] lc_epoch,
     input wire                   lc_init_send,
     input wire                   s_axis_tvalid,
     input wire                   s_axis_tready,
@@ -216,6 +217,36 @@ module gfl_spray_checker #(
     assert property (@(posedge clk) disable iff (!rst_n)
         slot_in_init_q[lane] |-> sp_slot_valid[lane] && sp_slot_flit[lane*1024+24+:3] == 3'd4)
     else $error("lane %0d formed a slot of type %0d in INIT", lane, sp_slot_flit[lane*1024+24+:3]);
+  end
+
+  // A slot formed while DOWN is an INIT with the new epoch, no echo, not UP,
+  // and mark and ack 4095, from the first cycle of the flush on.
+  logic [NL-1:0] slot_in_down_q;
+  logic [   1:0] down_epoch_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_in_down_q <= '0;
+    end else begin
+      slot_in_down_q <= slot_req_p & {NL{lc_flush}};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    down_epoch_q <= lc_epoch;
+  end
+
+  for (genvar lane = 0; lane < NL; lane++) begin : g_down_slot
+    wire [1023:0] flit = sp_slot_flit[lane*1024+:1024];
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        slot_in_down_q[lane] |-> sp_slot_valid[lane] && flit[26:24] == 3'd4 && flit[29:28] == down_epoch_q
+        && flit[33:32] == down_epoch_q && !flit[34] && !flit[37])
+    else $error("lane %0d formed a slot while DOWN that is not a fresh INIT", lane);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        slot_in_down_q[lane] |-> flit[11:0] == 12'd4095 && flit[23:12] == 12'd4095)
+    else $error("lane %0d INIT formed while DOWN carries mark %0d and ack %0d", lane, flit[11:0], flit[23:12]);
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) write_status != '0 |-> lc_link_up)
