@@ -138,8 +138,10 @@ delivered ack, G, every P and the highest peer ack at 4095, every bitmap,
 timer, queue and pipeline stage empty. A unit accepts nothing from its
 neighbours while lc_flush is high, and a read already issued to a RAM is
 discarded. gfl_spray ignores lc_init_send and lc_status_send meanwhile, and a
-slot formed meanwhile is an INIT with the new epoch, no valid echo and mark
-4095. The RX lane queues of
+slot formed meanwhile is an INIT with the new epoch, no valid echo, mark 4095
+and ack 4095. The slot stage forces both to 4095 under lc_flush, because G and
+the delivered ack only reach 4095 at the edge after the flush rises. The RX
+lane queues of
 gfl_rx_extract are not emptied, but every flit classified while lc_flush is
 high is dropped. The RX client beat held by the resequencer stays, as the
 interface specification describes.
