@@ -746,8 +746,8 @@ the chain. The files are grouped by what their tests check:
        CNT_STALE zero
    * - top_lock_loss_once_uncorr
      - 3
-     - MARKER_IVL 1 or 2, LOCK_GOOD 1 or 2 and LOSS_UNCORR 0 to 3 at both
-       ends, drawn from the seed, traffic both ways. A run of LOSS_UNCORR
+     - MARKER_IVL 1 or 2 and LOCK_GOOD 1 or 2 drawn from the seed and
+       LOSS_UNCORR the seed mod 4, at both ends, traffic both ways. A run of LOSS_UNCORR
        uncorrectable codewords (one for 0) with 40 symbol errors each on
        one of A's lanes, chosen by the seed
      - B's LANE_LOCK bit of the lane set in every poll for 3,000 cycles

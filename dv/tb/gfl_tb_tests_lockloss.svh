@@ -117,7 +117,7 @@ class gfl_lockloss_tests extends gfl_irq_tests;
   endtask
 
   // LOCK LOST ONCE
-  // Short marker interval and lock and loss limits, drawn from the seed.
+  // Short marker interval and lock and loss limits, chosen by the seed.
   // One of A's lanes to B carries either a run of LOSS_UNCORR uncorrectable
   // codewords (at least one) or one correctable codeword whose count is 3
   // too high. B's RX lane must lose lock once, relock and stay locked.
@@ -135,7 +135,8 @@ class gfl_lockloss_tests extends gfl_irq_tests;
     env.watchdog_limit = 120000;
     env.marker_ivl = rng.range(1, 2);
     env.lock_good = rng.range(1, 2);
-    env.loss_uncorr = rng.range(0, 3);
+    // LOSS_UNCORR follows the seed, so that seeds 1 to 4 cover 0 (acting as 1) to 3
+    env.loss_uncorr = env.seed % 4;
     env.health_uncorr = 255;
     run = env.loss_uncorr == 0 ? 1 : env.loss_uncorr;
     env.hook = hook;
