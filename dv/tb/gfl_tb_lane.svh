@@ -64,6 +64,7 @@ class gfl_lane_model;
   int p_burst;
   int burst_max_bits;
   bit every_cw_corr;  // 1 to 15 symbol errors in every codeword
+  int symbol_ppm;  // every symbol wrong on its own with this chance per million, 0 for off
   int marker_bit_errors;
 
   // PATTERNS
@@ -209,6 +210,22 @@ class gfl_lane_model;
     return plan;
   endfunction
 
+  // Independent symbol errors. The gaps between wrong symbols are drawn
+  // from the geometric distribution, which takes a few draws per codeword
+  // instead of one per symbol.
+  function gfl_err_plan independent_symbols();
+    gfl_err_plan plan = new();
+    real log_keep = $ln(1.0 - real'(symbol_ppm) / 1.0e6);
+    int symbol = -1;
+    forever begin
+      real draw = (real'(rng.next32()) + 1.0) / 4294967296.0;
+      symbol += 1 + int'($floor($ln(draw) / log_keep));
+      if (symbol > 543) break;
+      plan.add_symbol(symbol, 10'(rng.range(1, 1023)));
+    end
+    return plan;
+  endfunction
+
   function gfl_err_plan burst_plan();
     gfl_err_plan plan = new();
     int length = rng.range(2, burst_max_bits < 2 ? 2 : burst_max_bits);
@@ -236,6 +253,8 @@ class gfl_lane_model;
     if (!inject) return;
     if (every_cw_corr) begin
       plan = random_symbols(rng.range(1, 15), 0);
+    end else if (symbol_ppm > 0) begin
+      plan = independent_symbols();
     end else if (rng.chance(p_uncorr, 100000)) begin
       plan = random_symbols(rng.range(16, 24), 0);
     end else if (rng.chance(p_burst, 100000)) begin

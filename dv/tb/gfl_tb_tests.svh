@@ -963,7 +963,13 @@ class gfl_top_tests;
     // because it leaves the goodput target less room than the present one.
     env.status_period = 1024;
     random_skew(8);
-    for (int d = 0; d < 2; d++) for (int l = 0; l < 8; l++) set_errors(d, l, 50000, 500, 0);
+    // A symbol error rate of 1.40% leaves one codeword in 200 with more
+    // than 15 wrong symbols. Nearly every codeword is then corrected, which
+    // a window of 256 codewords would count past the reset HEALTH_CORR, so
+    // the health windows are short and allow every uncorrectable codeword.
+    for (int d = 0; d < 2; d++) for (int l = 0; l < 8; l++) env.lanes[d][l].symbol_ppm = 14000;
+    env.health_window = 16;
+    env.health_uncorr = 255;
     set_delay(60);
     env.bring_up();
     env.clear_counters();
