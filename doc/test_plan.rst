@@ -1277,10 +1277,16 @@ correcting codewords add their decode latency to the loop.
 
 The goodput readings are split over three tests, which run in parallel under
 make test. Each brings the link up alike, with eight PAM4 lanes, skew up to 8
-beats, STATUS_PERIOD at 1024 (four times the STATUS share of its reset
-value) and random symbol errors on
-every lane, which make one codeword in 200 uncorrectable and half of the
-others correctable.
+beats and STATUS_PERIOD at 1024 (four times the STATUS share of its reset
+value), and then injects random symbol errors on every lane in both
+directions. Each of the 544 symbols of every codeword is wrong with
+probability 0.0140, independently of the others, and a wrong symbol takes a
+random nonzero error value. The count per codeword is then binomial
+with a mean of 7.6, so nearly every codeword takes the decoder's correcting
+path, and one codeword in 201 has more than 15 wrong symbols and is
+uncorrectable. The lane model draws the gaps between wrong symbols from the
+geometric distribution rather than one draw per symbol. HEALTH_WINDOW is 16
+and HEALTH_UNCORR 255, so no lane is judged unhealthy under these errors.
 
 * top_goodput probes the loop at a lane delay of one cycle, which is the
   shortest loop the link can have, and searches the lane delays that give a
