@@ -9,6 +9,17 @@ typedef struct {
 
 typedef class gfl_tb_health_model;
 
+// Stages of the recovery of one lost first transmission, in lane cycles
+// (codeword leaving the TX lane, reaching the far RX lane), -1 until seen
+typedef struct {
+  longint accept;
+  longint first_tx;
+  longint lost_rx;
+  longint nak_rx;
+  longint replay_tx;
+  longint ack_rx;
+} gfl_tb_recovery_t;
+
 // Flit-level model of one direction of the link: what the sender's lanes
 // carried, what the far RX got, and what the counters of both ends must show.
 class gfl_tb_dir_model;
@@ -120,6 +131,10 @@ class gfl_tb_dir_model;
 
   gfl_tb_health_model health;  // far RX lanes, when a test follows them
 
+  // RECOVERY STAGES
+  gfl_tb_recovery_t recovery[longint];
+  bit recovery_open[longint];  // lost first transmissions no ack has passed yet
+
   function new(string name, int dir, gfl_tb_env env);
     this.name = name;
     this.dir = dir;
@@ -197,6 +212,7 @@ class gfl_tb_dir_model;
         // A go-back can replay a number whose first transmission is still
         // in another lane's codeword, so replays are not ordered against it.
         if (flit.replay) begin
+          if (recovery.exists(index) && recovery[index].replay_tx < 0) recovery[index].replay_tx = cycle;
           replays[index] = replays.exists(index) ? replays[index] + 1 : 1;
           check_replay(lane, index, cycle);
         end else begin
@@ -292,6 +308,7 @@ class gfl_tb_dir_model;
             if (!flit.replay) begin
               destroyed_first[index] = 1'b1;
               destroyed_first_rx[index] = rx_cycle;
+              if (anchored) note_loss(index, record.tx_cycle, rx_cycle);
             end
           end
         end
@@ -325,6 +342,13 @@ class gfl_tb_dir_model;
     value = unwrap(ack);
     if (value <= acked) return;
     acked = value;
+    while (recovery_open.num() > 0) begin
+      longint index;
+      void'(recovery_open.first(index));
+      if (index > value) break;
+      recovery[index].ack_rx = cycle;
+      recovery_open.delete(index);
+    end
     if (o_value.size() > 0) o_until[o_value.size()-1] = cycle;
     o_value.push_back(value + 1);
     o_since.push_back(cycle);
@@ -348,6 +372,7 @@ class gfl_tb_dir_model;
           void'(nak_arrivals[index].pop_front());
           void'(nak_record[index].pop_front());
         end
+        if (recovery.exists(index) && recovery[index].nak_rx < 0) recovery[index].nak_rx = cycle;
         nak_arrivals[index].push_back(cycle);
         nak_record[index].push_back(record_arrival.size() - 1);
       end
@@ -484,6 +509,58 @@ class gfl_tb_dir_model;
       if (maybe_lost.exists(i)) bound++;
     end
     return bound;
+  endfunction
+
+  // RECOVERY BREAKDOWN
+  function void note_loss(longint index, longint tx_cycle, longint rx_cycle);
+    gfl_tb_recovery_t entry;
+    int offset;
+    if (recovery.exists(index)) return;
+    entry.accept = -1;
+    offset = env.board[dir].expected.size() > 0 ? int'(index - env.board[dir].expected[0].index) : -1;
+    if (offset >= 0 && offset < env.board[dir].expected.size()) entry.accept = env.board[dir].expected[offset].accept_cycle;
+    entry.first_tx = tx_cycle;
+    entry.lost_rx = rx_cycle;
+    entry.nak_rx = -1;
+    entry.replay_tx = -1;
+    entry.ack_rx = -1;
+    recovery[index] = entry;
+    recovery_open[index] = 1'b1;
+  endfunction
+
+  // Mean cycles of each stage for the losses accepted in [from_cycle,
+  // to_cycle) that were recovered by their first NAK round. Lane cycles
+  // leave out the decode at the receiving end of each trip.
+  function void recovery_report(string label, longint from_cycle, longint to_cycle);
+    string names[8] = '{"accept to first send", "lane", "loss to NAK send", "lane", "NAK arrival to replay send",
+                        "lane", "replay arrival to ack arrival", "accept to ack arrival"};
+    real sums[8];
+    longint totals[$];
+    int count = 0;
+    int second_round = 0;
+    string line = "";
+    foreach (recovery[index]) begin
+      gfl_tb_recovery_t entry = recovery[index];
+      longint stamps[8];
+      if (entry.accept < from_cycle || entry.accept >= to_cycle) continue;
+      if (entry.ack_rx < 0 || entry.nak_rx < 0 || entry.replay_tx < 0 || !nak_named.exists(index) ||
+          !first_good_replay_rx.exists(index)) continue;
+      if (first_good_replay_rx[index] > entry.replay_tx + 1000) begin
+        second_round++;
+        continue;
+      end
+      stamps = '{entry.accept, entry.first_tx, entry.lost_rx, nak_named[index], entry.nak_rx, entry.replay_tx,
+                 first_good_replay_rx[index], entry.ack_rx};
+      for (int k = 0; k < 7; k++) sums[k] += real'(stamps[k+1] - stamps[k]);
+      sums[7] += real'(entry.ack_rx - entry.accept);
+      totals.push_back(entry.ack_rx - entry.accept);
+      count++;
+    end
+    if (count == 0) return;
+    for (int k = 0; k < 8; k++) line = {line, $sformatf(", %s %0.1f", names[k], sums[k] / real'(count))};
+    totals.sort();
+    $display("INFO %s %s recovery of %0d losses (%0d left out after a second round)%s, median %0d, 90%% %0d, max %0d",
+             name, label, count, second_round, line, totals[count/2], totals[count*9/10], totals[count-1]);
   endfunction
 
   function void summary();

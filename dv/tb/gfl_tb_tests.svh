@@ -935,6 +935,7 @@ class gfl_top_tests;
       measure_rate(goodput_error_cycles, errors_ab, errors_ba);
       $display("MEASURE top_goodput_%s_with_errors %0.4f flits/cycle (B to A %0.4f, %0d and %0d uncorrectable codewords in %0d cycles)",
                label, errors_ab, errors_ba, window_uncorr[0], window_uncorr[1], goodput_error_cycles);
+      for (int d = 0; d < 2; d++) env.model[d].recovery_report(label, env.cycle - longint'(goodput_error_cycles), env.cycle - 3000);
     end
     // Recovery of the last losses and the lane delay change settle first
     env.set_injection(1'b0);
