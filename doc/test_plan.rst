@@ -1331,55 +1331,101 @@ lane delay and goodput, the uncorrectable codewords of each window, and the
 ratios.
 
 The simulator runs the top-level testbench at about 1,000 to 1,100 cycles per
-second of one core on an idle machine. Before the split, top_goodput ran
-about 500,000 cycles, which took 494 s of CPU time on seed 1. After bring-up,
-seed 1 now runs 223,585 cycles in top_goodput, 140,783 in top_goodput_rt1 and
-147,837 in top_goodput_rt2. On a machine shared with other builds and runs
-(load average about 21 on 8 cores) they took 656 s, 438 s and 450 s of CPU
-time and 1,331 s, 1,010 s and 1,040 s of wall time.
+second of one core with coverage and about 2,600 to 2,900 without it
+(COVERAGE=0). After bring-up, seed 1 runs 213,336 cycles in top_goodput,
+141,002 in top_goodput_rt1 and 148,949 in top_goodput_rt2. Built with
+COVERAGE=0, they took 82 s, 62 s and 69 s of CPU time. The lane model takes
+about 16 draws per codeword (a gap and a value for each wrong symbol) rather
+than one per symbol.
 
-We ran seeds 1, 2 and 3 with every replay and NAK placed twice, seed 1 in
-the suite and the others by hand (+seed=2, +seed=3). The error-free figures at
-every lane delay and on every seed were 1.0744 to 1.0755 flits per cycle in
-both directions, 99.2% to 99.3% of C, so they vary by about 0.1%. The rest of
-C is taken by STATUS and NAK flits. With errors:
+We ran seeds 1 to 4 by hand (+seed=N). The error-free figures at every lane
+delay and on every seed were 1.0744 to 1.0754 flits per cycle in both
+directions, 99.2% to 99.3% of C. The rest of C is taken by STATUS and NAK
+flits. With errors:
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 18 18 27 27
+   :widths: 10 14 14 18 22 22
 
    * - Seed
      - Lane delay
      - Loop
+     - Uncorrectable codewords (A to B, B to A)
      - 1 us loop, A to B
      - 1 us loop, B to A
    * - 1
-     - 49
+     - 41
      - 358
-     - 98.8%
-     - 99.0%
+     - 115, 100
+     - 98.10%
+     - 98.69%
    * - 2
-     - 49
-     - 362
-     - 99.3%
-     - 98.9%
+     - 43
+     - 359
+     - 95, 88
+     - 98.70%
+     - 98.69%
    * - 3
+     - 41
+     - 360
+     - 104, 92
+     - 98.64%
+     - 98.98%
+   * - 4
+     - 41
+     - 356
+     - 99, 93
+     - 98.77%
+     - 99.06%
+
+The figures follow the budget of 98.8% in doc/architecture.rst (Goodput and
+the window) except seed 1 from A to B, whose window held 115 uncorrectable
+codewords, one in 170 rather than one in 200, and lost 0.5% more than its
+replays and NAKs account for. Where that half point goes has not been found.
+Every replay and NAK is placed twice because with single copies a loss whose
+NAK or replay was lost as well waited for a second NAK round, and goodput then
+fell as low as 93.7% (Design review, row 25).
+
+After the with-errors window, each test prints the stages of recovery for
+the first transmissions lost in it, as means over the losses recovered in
+their first NAK round, in lane cycles (a codeword leaving the TX lanes or
+reaching the far RX lanes, before its decode). On seed 1 at the 1 us loop,
+from A to B:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Stage
+     - Cycles
+   * - acceptance to the first send
      - 46
-     - 358
-     - 98.7%
-     - 98.8%
+   * - lane
+     - 48
+   * - arrival of the lost codeword to the NAK's send, which takes the lost
+       codeword's verdict, the lane's next codeword to move its mark, and the
+       NAK's place in a lane queue and codeword
+     - 175
+   * - lane
+     - 45
+   * - arrival of the NAK to the replay's send
+     - 143
+   * - lane
+     - 47
+   * - arrival of the replay to the arrival of the ack that passes it
+     - 189
+   * - total, median 690, largest 738
+     - 691
 
-Each window held 76 to 97 uncorrectable codewords per direction. Over the six
-figures the range is 98.7% to 99.3%. With each replay and NAK placed once, the
-same three seeds gave 93.7% to 99.5%, because a loss whose NAK or replay was
-lost as well waited for a second NAK round (Design review, row 25).
-
-These figures are from top_goodput before the lane round trip readings moved
-to top_goodput_rt1 and top_goodput_rt2. The split changes the order of the
-loop probes, so the errors fall on other codewords. Seed 1 of the split
-top_goodput gave 98.4% (A to B) and 98.7% (B to A) with 106 and 96
-uncorrectable codewords, at the same lane delay of 49 and loop of 358 cycles.
-Seeds 2 and 3 were not run again.
+A's decode of the ack adds about 85 cycles, so O passes a lost number about
+780 cycles after its acceptance, against the 950 cycles that a full window
+lasts at 1.075 flits per cycle. The window therefore never stalls at the
+1 us loop. Each added cycle of loop adds about two to the recovery, so the
+window starts to stall at loops of about 420 cycles. With the lane delay of
+top_goodput_rt1 set to 97 in a local build, the loop under these errors was
+467 cycles, a loss was acked at A's RX lanes 914 cycles after its acceptance,
+and seed 1 gave 96.7% (A to B) and 95.9% (B to A). At the 636-cycle loop of
+top_goodput_rt1 every loss stalls the window.
 
 Goodput against lane capacity
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
