@@ -1382,6 +1382,10 @@ The figures follow the budget of 98.8% in doc/architecture.rst (Goodput and
 the window) except seed 1 from A to B, whose window held 115 uncorrectable
 codewords, one in 170 rather than one in 200, and lost 0.5% more than its
 replays and NAKs account for. Where that half point goes has not been found.
+One candidate, not checked, is the window's ends. Behind a loss the far
+resequencer holds up to about 440 flits until the replay arrives, so a loss
+pending at the end of the window and none at its start can take 0.4% off the
+figure.
 Every replay and NAK is placed twice because with single copies a loss whose
 NAK or replay was lost as well waited for a second NAK round, and goodput then
 fell as low as 93.7% (Design review, row 25).
