@@ -1330,13 +1330,13 @@ delay, and are not checked. Each test prints a MEASURE line for every loop,
 lane delay and goodput, the uncorrectable codewords of each window, and the
 ratios.
 
-The simulator runs the top-level testbench at about 1,000 to 1,100 cycles per
-second of one core with coverage and about 2,600 to 2,900 without it
-(COVERAGE=0). After bring-up, seed 1 runs 213,336 cycles in top_goodput,
-141,002 in top_goodput_rt1 and 148,949 in top_goodput_rt2. Built with
-COVERAGE=0, they took 82 s, 62 s and 69 s of CPU time. The lane model takes
-about 16 draws per codeword (a gap and a value for each wrong symbol) rather
-than one per symbol.
+After bring-up, seed 1 runs 213,336 cycles in top_goodput, 141,002 in
+top_goodput_rt1 and 148,949 in top_goodput_rt2. top_goodput took 93 s of CPU
+time in the coverage build, about 2,300 cycles per second of one core, and
+82 s with COVERAGE=0, on a machine shared with other builds and runs. Built
+with COVERAGE=0, top_goodput_rt1 and top_goodput_rt2 took 62 s and 69 s. The
+lane model takes about 16 draws per codeword (a gap and a value for each
+wrong symbol) rather than one per symbol.
 
 We ran seeds 1 to 4 by hand (+seed=N). The error-free figures at every lane
 delay and on every seed were 1.0744 to 1.0754 flits per cycle in both
