@@ -47,8 +47,11 @@ module gfl_rx_extract #(
     ex_nak_req_map,
     ex_far_locked,
     ex_far_healthy,
+    ex_far_relock,
+    ex_far_relock_valid,
     ex_local_locked,
     ex_local_healthy,
+    ex_local_relock,
     ex_lane_healthy,
     ex_lane_id,
     ex_init_rx_valid,
@@ -107,8 +110,11 @@ module gfl_rx_extract #(
   output wire [GFL_NAK_MAP_W-1:0] ex_nak_req_map;
   output wire [GFL_STATUS_MASK_W-1:0] ex_far_locked;
   output wire [GFL_STATUS_MASK_W-1:0] ex_far_healthy;
+  output wire [GFL_STATUS_RELOCKS_W-1:0] ex_far_relock;
+  output wire ex_far_relock_valid;  // a STATUS was taken since the flush
   output wire [GFL_STATUS_MASK_W-1:0] ex_local_locked;
   output wire [GFL_STATUS_MASK_W-1:0] ex_local_healthy;
+  output wire [GFL_STATUS_RELOCKS_W-1:0] ex_local_relock;
   output wire [NUM_LANES-1:0] ex_lane_healthy;
   output wire [NUM_LANES*GFL_LANE_W-1:0] ex_lane_id;
   output wire ex_init_rx_valid;
@@ -198,6 +204,8 @@ module gfl_rx_extract #(
       .ex_nak_rx_map        (ex_nak_rx_map),
       .ex_far_locked        (ex_far_locked),
       .ex_far_healthy       (ex_far_healthy),
+      .ex_far_relock        (ex_far_relock),
+      .ex_far_relock_valid  (ex_far_relock_valid),
       .ex_init_rx_valid     (ex_init_rx_valid),
       .ex_init_rx_epoch     (ex_init_rx_epoch),
       .ex_init_rx_echo_valid(ex_init_rx_echo_valid),
@@ -271,7 +279,8 @@ module gfl_rx_extract #(
       .ex_lane_healthy  (ex_lane_healthy),
       .ex_lane_id       (ex_lane_id),
       .ex_local_locked  (ex_local_locked),
-      .ex_local_healthy (ex_local_healthy)
+      .ex_local_healthy (ex_local_healthy),
+      .ex_local_relock  (ex_local_relock)
   );
 
 endmodule

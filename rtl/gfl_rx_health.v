@@ -19,7 +19,8 @@ module gfl_rx_health #(
     ex_lane_healthy,
     ex_lane_id,
     ex_local_locked,
-    ex_local_healthy
+    ex_local_healthy,
+    ex_local_relock
 );
 
   `include "gfl_defs.vh"
@@ -54,6 +55,7 @@ module gfl_rx_health #(
   output wire [NL*GFL_LANE_W-1:0] ex_lane_id;
   output wire [GFL_STATUS_MASK_W-1:0] ex_local_locked;
   output wire [GFL_STATUS_MASK_W-1:0] ex_local_healthy;
+  output wire [GFL_STATUS_RELOCKS_W-1:0] ex_local_relock;  // locks gained per far lane ID
 
   wire [COUNT_W-1:0] uncorr_limit = {{(COUNT_W - UNCORR_LIMIT_W) {1'b0}}, cfg_health_uncorr};
   wire [CORR_W:0] corr_limit = {1'b0, cfg_health_corr};
@@ -191,6 +193,26 @@ module gfl_rx_health #(
       local_healthy_q <= healthy_by_id;
     end
   end
+
+  // LOCK COUNTS BY FAR LANE ID
+  // A count steps with the locked mask bit, so every STATUS carries the
+  // count of the lock its mask shows.
+  genvar id_index;
+  generate
+    for (id_index = 0; id_index < GFL_STATUS_MASK_W; id_index = id_index + 1) begin : g_relock
+      reg [GFL_STATUS_RELOCK_W-1:0] relock_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          relock_q <= {GFL_STATUS_RELOCK_W{1'b0}};
+        end else if (locked_by_id[id_index] && !local_locked_q[id_index]) begin
+          relock_q <= relock_q + 1'b1;
+        end
+      end
+
+      assign ex_local_relock[id_index*GFL_STATUS_RELOCK_W+:GFL_STATUS_RELOCK_W] = relock_q;
+    end
+  endgenerate
 
   // OUTPUTS
   assign ex_lane_healthy  = healthy_q;

@@ -25,6 +25,8 @@ module gfl_spray #(
     cfg_window,
     ex_far_locked,
     ex_far_healthy,
+    ex_far_relock,
+    ex_far_relock_valid,
     sp_rb_wr_valid,
     sp_rb_wr_seq,
     sp_rb_wr_flit,
@@ -43,6 +45,7 @@ module gfl_spray #(
     lc_status_num,
     ex_local_locked,
     ex_local_healthy,
+    ex_local_relock,
     lc_init_send,
     lc_init_echo_valid,
     lc_init_echo_epoch,
@@ -76,6 +79,8 @@ module gfl_spray #(
   input wire [GFL_WINDOW_W-1:0] cfg_window;
   input wire [GFL_STATUS_MASK_W-1:0] ex_far_locked;
   input wire [GFL_STATUS_MASK_W-1:0] ex_far_healthy;
+  input wire [GFL_STATUS_RELOCKS_W-1:0] ex_far_relock;
+  input wire ex_far_relock_valid;
   output wire [2-1:0] sp_rb_wr_valid;
   output wire [2*GFL_SEQ_W-1:0] sp_rb_wr_seq;
   output wire [2*GFL_FLIT_W-1:0] sp_rb_wr_flit;
@@ -96,6 +101,7 @@ module gfl_spray #(
   input wire [GFL_STATUS_NUM_W-1:0] lc_status_num;
   input wire [GFL_STATUS_MASK_W-1:0] ex_local_locked;
   input wire [GFL_STATUS_MASK_W-1:0] ex_local_healthy;
+  input wire [GFL_STATUS_RELOCKS_W-1:0] ex_local_relock;
   input wire lc_init_send;
   input wire lc_init_echo_valid;
   input wire [GFL_EPOCH_W-1:0] lc_init_echo_epoch;
@@ -182,6 +188,8 @@ module gfl_spray #(
       .cfg_lane_rst        (cfg_lane_rst),
       .ex_far_locked       (ex_far_locked),
       .ex_far_healthy      (ex_far_healthy),
+      .ex_far_relock       (ex_far_relock),
+      .ex_far_relock_valid (ex_far_relock_valid),
       .enc_slot_req        (enc_slot_req),
       .lane_count          (lane_count),
       .lane_count_next     (lane_count_next),
@@ -226,6 +234,7 @@ module gfl_spray #(
       .lc_status_num      (lc_status_num),
       .ex_local_locked    (ex_local_locked),
       .ex_local_healthy   (ex_local_healthy),
+      .ex_local_relock    (ex_local_relock),
       .ex_nak_req_valid   (ex_nak_req_valid),
       .sp_nak_req_ready   (sp_nak_req_ready),
       .ex_nak_req_base    (ex_nak_req_base),

@@ -15,6 +15,7 @@ module gfl_spray_ctrl #(
     lc_status_num,
     ex_local_locked,
     ex_local_healthy,
+    ex_local_relock,
     ex_nak_req_valid,
     sp_nak_req_ready,
     ex_nak_req_base,
@@ -46,7 +47,7 @@ module gfl_spray_ctrl #(
   localparam integer QUEUE_COUNT_W = 2;
   localparam [QUEUE_COUNT_W-1:0] QUEUE_DEPTH = 2;
   localparam integer INIT_FIELDS_W = 6;
-  localparam integer STATUS_FIELDS_W = GFL_STATUS_NUM_LSB + GFL_STATUS_NUM_W;  // number above both masks
+  localparam integer STATUS_FIELDS_W = GFL_STATUS_RELOCK_LSB + GFL_STATUS_RELOCKS_W;  // lock counts, number, masks
 
   input wire clk;
   input wire rst_n;
@@ -61,6 +62,7 @@ module gfl_spray_ctrl #(
   input wire [GFL_STATUS_NUM_W-1:0] lc_status_num;
   input wire [GFL_STATUS_MASK_W-1:0] ex_local_locked;
   input wire [GFL_STATUS_MASK_W-1:0] ex_local_healthy;
+  input wire [GFL_STATUS_RELOCKS_W-1:0] ex_local_relock;
   input wire ex_nak_req_valid;
   output wire sp_nak_req_ready;
   input wire [GFL_SEQ_W-1:0] ex_nak_req_base;
@@ -202,7 +204,7 @@ module gfl_spray_ctrl #(
       init_fields_q <= {lc_init_sender_up, lc_init_echo_epoch, lc_init_echo_valid, lc_epoch};
     end
     if (status_pulse) begin
-      status_fields_q <= {lc_status_num, ex_local_healthy, ex_local_locked};
+      status_fields_q <= {ex_local_relock, lc_status_num, ex_local_healthy, ex_local_locked};
     end
   end
 

@@ -12,6 +12,8 @@ module gfl_spray_dispatch #(
     cfg_lane_rst,
     ex_far_locked,
     ex_far_healthy,
+    ex_far_relock,
+    ex_far_relock_valid,
     enc_slot_req,
     lane_count,
     lane_count_next,
@@ -45,6 +47,7 @@ module gfl_spray_dispatch #(
   localparam integer QUEUE_COUNT_W = 2;
   localparam integer BUF_COUNT_W = 4;
   localparam integer DEFICIT_W = 2;
+  localparam integer RELOCK_W = GFL_STATUS_RELOCK_W;
   localparam [QUEUE_COUNT_W-1:0] QUEUE_DEPTH = 2;
   localparam [DEFICIT_W-1:0] WEIGHT_PAM4 = 2;
   localparam [DEFICIT_W-1:0] WEIGHT_NRZ = 1;
@@ -59,6 +62,8 @@ module gfl_spray_dispatch #(
   input wire [NL-1:0] cfg_lane_rst;
   input wire [GFL_STATUS_MASK_W-1:0] ex_far_locked;
   input wire [GFL_STATUS_MASK_W-1:0] ex_far_healthy;
+  input wire [GFL_STATUS_RELOCKS_W-1:0] ex_far_relock;
+  input wire ex_far_relock_valid;
   input wire [NL-1:0] enc_slot_req;
   input wire [NL*QUEUE_COUNT_W-1:0] lane_count;
   input wire [NL*QUEUE_COUNT_W-1:0] lane_count_next;
@@ -125,7 +130,7 @@ module gfl_spray_dispatch #(
   reg  [NL-1:0] replay_ok_q;
   reg  [NL-1:0] nak_ok_q;
   reg  [NL-1:0] nrz_q;
-  reg  [NL-1:0] relock_wait_q;  // stopped lanes not yet seen unlocked by the far RX
+  reg  [NL-1:0] relock_wait_q;  // stopped lanes not yet seen relocked by the far RX
 
   wire [NL-1:0] running = cfg_lane_tx_en & ~cfg_lane_rst;
   wire [NL-1:0] far_locked = running & ex_far_locked[NL-1:0] & ~relock_wait_q;
@@ -134,11 +139,40 @@ module gfl_spray_dispatch #(
   wire [NL-1:0] replay_ok = (|data_healthy) ? data_healthy : data_lanes;
   wire [NL-1:0] nak_ok = (|data_lanes) ? replay_ok : far_locked;
 
-  // A far RX that has not yet seen a lane stop still reports it locked, so
-  // the lane is held back from DATA and NAK until its far lock bit has been
-  // low once.
+  // RELOCK WAIT
+  // A far RX that has not yet seen a lane stop still reports it locked to the
+  // old stream, and the STATUS that reports its loss of lock can be lost. A
+  // stopped lane is therefore held back from DATA and NAK until a STATUS shows
+  // it locked with a lock count other than the one held while it was stopped.
+  // Counts read zero after a flush until the first STATUS, so a count held
+  // then is marked invalid and the next far lock lets the lane through.
+  wire [NL-1:0] relocked;
+
+  genvar lane_index;
+  generate
+    for (lane_index = 0; lane_index < NL; lane_index = lane_index + 1) begin : g_relock
+      reg [RELOCK_W-1:0] held_q;
+      reg held_valid_q;
+      wire [RELOCK_W-1:0] far_count = ex_far_relock[lane_index*RELOCK_W+:RELOCK_W];
+
+      assign relocked[lane_index] = ex_far_locked[lane_index] &&
+          (!held_valid_q || far_count != held_q);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          held_q       <= {RELOCK_W{1'b0}};
+          held_valid_q <= 1'b0;
+        end else if (!running[lane_index]) begin
+          held_q       <= far_count;
+          held_valid_q <= ex_far_relock_valid;
+        end
+      end
+    end
+  endgenerate
+
   wire [NL-1:0] stopping = running_q & ~running;
-  wire [NL-1:0] relock_wait_next = (relock_wait_q | stopping) & ex_far_locked[NL-1:0];
+  wire [NL-1:0] relock_wait_next = {NL{!lc_flush}} &
+      (stopping | (relock_wait_q & ~(running & relocked)));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -321,7 +355,6 @@ module gfl_spray_dispatch #(
   wire [NL-1:0] credit_after;
   wire refill = !(|((replay_mask | new_mask) & credit_after));
 
-  genvar lane_index;
   generate
     for (lane_index = 0; lane_index < NL; lane_index = lane_index + 1) begin : g_deficit
       reg [DEFICIT_W-1:0] deficit_q;

@@ -168,8 +168,11 @@ module gfl_top #(
   wire [      GFL_NAK_MAP_W-1:0] ex_nak_req_map;
   wire [  GFL_STATUS_MASK_W-1:0] ex_far_locked;
   wire [  GFL_STATUS_MASK_W-1:0] ex_far_healthy;
+  wire [GFL_STATUS_RELOCKS_W-1:0] ex_far_relock;
+  wire                           ex_far_relock_valid;
   wire [  GFL_STATUS_MASK_W-1:0] ex_local_locked;
   wire [  GFL_STATUS_MASK_W-1:0] ex_local_healthy;
+  wire [GFL_STATUS_RELOCKS_W-1:0] ex_local_relock;
   wire [                 NL-1:0] ex_lane_healthy;
   wire [      NL*GFL_LANE_W-1:0] ex_lane_id;
   wire                           ex_init_rx_valid;
@@ -328,6 +331,8 @@ module gfl_top #(
       .cfg_window        (cfg_window),
       .ex_far_locked     (ex_far_locked),
       .ex_far_healthy    (ex_far_healthy),
+      .ex_far_relock     (ex_far_relock),
+      .ex_far_relock_valid(ex_far_relock_valid),
       .sp_rb_wr_valid    (sp_rb_wr_valid),
       .sp_rb_wr_seq      (sp_rb_wr_seq),
       .sp_rb_wr_flit     (sp_rb_wr_flit),
@@ -346,6 +351,7 @@ module gfl_top #(
       .lc_status_num     (lc_status_num),
       .ex_local_locked   (ex_local_locked),
       .ex_local_healthy  (ex_local_healthy),
+      .ex_local_relock   (ex_local_relock),
       .lc_init_send      (lc_init_send),
       .lc_init_echo_valid(lc_init_echo_valid),
       .lc_init_echo_epoch(lc_init_echo_epoch),
@@ -489,8 +495,11 @@ module gfl_top #(
       .ex_nak_req_map       (ex_nak_req_map),
       .ex_far_locked        (ex_far_locked),
       .ex_far_healthy       (ex_far_healthy),
+      .ex_far_relock        (ex_far_relock),
+      .ex_far_relock_valid  (ex_far_relock_valid),
       .ex_local_locked      (ex_local_locked),
       .ex_local_healthy     (ex_local_healthy),
+      .ex_local_relock      (ex_local_relock),
       .ex_lane_healthy      (ex_lane_healthy),
       .ex_lane_id           (ex_lane_id),
       .ex_init_rx_valid     (ex_init_rx_valid),

@@ -149,6 +149,8 @@ module gfl_rx_extract_checker #(
     input logic lc_lanes_idle,
     input logic [7:0] ex_far_locked,
     input logic [7:0] ex_far_healthy,
+    input logic [31:0] ex_far_relock,
+    input logic ex_far_relock_valid,
     input logic [15:0] status_num_q,
     input logic status_num_valid_q,
     input logic [11:0] mark_q[NUM_LANES],
@@ -355,7 +357,7 @@ module gfl_rx_extract_checker #(
   logic [1:0] status_pass;
   logic [1:0] status_older;
   logic [15:0] status_num[2];
-  logic [15:0] status_masks[2];
+  logic [47:0] status_masks[2];  // lock counts and both masks
 
   wire epoch_new = lc_peer_epoch_valid && (!peer_valid_last || peer_epoch_last != lc_peer_epoch);
   wire shadow_kept = shadow_valid && !epoch_new && !lc_lanes_idle;
@@ -366,7 +368,7 @@ module gfl_rx_extract_checker #(
       logic [15:0] ahead;
       flit = s1_flit[p*FLIT_W+:FLIT_W];
       status_num[p] = flit[48+:16];
-      status_masks[p] = flit[32+:16];
+      status_masks[p] = {flit[64+:32], flit[32+:16]};
       status_good[p] = flit_good[p] && flit[26:24] == 3'd3 && !lc_flush &&
           lc_peer_epoch_valid && flit[29:28] == lc_peer_epoch;
       ahead = status_num[p] - shadow_num;
@@ -398,10 +400,12 @@ module gfl_rx_extract_checker #(
     end
   end
 
-  logic [15:0] far_last;
-  logic [15:0] far_kept;
+  logic [47:0] far_last;
+  logic [47:0] far_kept;
   logic far_update;
   logic flush_last;
+  logic far_known;  // a STATUS passed since the last flush
+  wire [47:0] far_now = {ex_far_relock, ex_far_healthy, ex_far_locked};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -409,8 +413,10 @@ module gfl_rx_extract_checker #(
       far_kept   <= '0;
       far_update <= 1'b0;
       flush_last <= 1'b0;
+      far_known  <= 1'b0;
     end else begin
-      far_last   <= {ex_far_healthy, ex_far_locked};
+      far_known  <= !lc_flush && (far_known || (|status_pass));
+      far_last   <= far_now;
       far_kept   <= keep_second ? status_masks[1] : status_masks[0];
       far_update <= |status_pass;
       flush_last <= lc_flush;
@@ -419,24 +425,21 @@ module gfl_rx_extract_checker #(
 
   a_far_lanes_source :
   assert property (@(posedge clk) disable iff (!rst_n)
-      {ex_far_healthy, ex_far_locked} != far_last |-> far_update || flush_last)
+      far_now != far_last |-> far_update || flush_last)
   else $error("FAR_LANES changed without a passing STATUS or a flush");
 
   a_far_lanes_value :
   assert property (@(posedge clk) disable iff (!rst_n)
-      far_update && !flush_last |-> {ex_far_healthy, ex_far_locked} == far_kept)
-  else
-    $error(
-        "FAR_LANES %04h differs from the passing STATUS (%04h)",
-        {
-          ex_far_healthy, ex_far_locked
-        },
-        far_kept
-    );
+      far_update && !flush_last |-> far_now == far_kept)
+  else $error("far masks and lock counts %012h differ from the passing STATUS (%012h)", far_now, far_kept);
 
   a_far_lanes_flush :
-  assert property (@(posedge clk) disable iff (!rst_n) flush_last |-> {ex_far_healthy, ex_far_locked} == '0)
-  else $error("FAR_LANES not cleared by a flush");
+  assert property (@(posedge clk) disable iff (!rst_n) flush_last |-> far_now == '0)
+  else $error("FAR_LANES or the far lock counts not cleared by a flush");
+
+  a_far_relock_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) ex_far_relock_valid == far_known)
+  else $error("far lock counts valid %b where %b", ex_far_relock_valid, far_known);
 
   a_status_kept :
   assert property (@(posedge clk) disable iff (!rst_n)

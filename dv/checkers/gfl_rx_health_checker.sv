@@ -8,7 +8,8 @@ module gfl_rx_health_checker #(
     parameter int CORR_COUNT_W = 4,
     parameter int LANE_W = 3,
     parameter int FIELD_W = 20,
-    parameter int MASK_W = 8
+    parameter int MASK_W = 8,
+    parameter int RELOCK_W = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -29,7 +30,8 @@ module gfl_rx_health_checker #(
     input logic [NUM_LANES-1:0] id_valid_q,
     input logic [NUM_LANES*LANE_W-1:0] ex_lane_id,
     input logic [MASK_W-1:0] ex_local_locked,
-    input logic [MASK_W-1:0] ex_local_healthy
+    input logic [MASK_W-1:0] ex_local_healthy,
+    input logic [MASK_W*RELOCK_W-1:0] ex_local_relock
 );
 
   // WINDOW MODEL
@@ -180,6 +182,21 @@ module gfl_rx_health_checker #(
         "far lane ID healthy and not locked, masks %02h %02h", ex_local_healthy, ex_local_locked
     );
 
+  // LOCK COUNTS
+  // A far lane ID's count steps by one in the cycle its locked mask bit rises
+  // and holds otherwise, so a STATUS never shows a lock without its count.
+  genvar id;
+  generate
+    for (id = 0; id < MASK_W; id++) begin : g_relock
+      wire [RELOCK_W-1:0] count = ex_local_relock[id*RELOCK_W+:RELOCK_W];
+
+      a_relock_count :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ##1 count == $past(count) + RELOCK_W'(ex_local_locked[id] && !$past(ex_local_locked[id])))
+      else $error("far lane ID %0d lock count %0d, was %0d", id, count, $past(count));
+    end
+  endgenerate
+
 endmodule
 
 bind gfl_rx_health gfl_rx_health_checker #(
@@ -191,5 +208,6 @@ bind gfl_rx_health gfl_rx_health_checker #(
     .CORR_COUNT_W(GFL_CORR_COUNT_W),
     .LANE_W(GFL_LANE_W),
     .FIELD_W(GFL_LF_W),
-    .MASK_W(GFL_STATUS_MASK_W)
+    .MASK_W(GFL_STATUS_MASK_W),
+    .RELOCK_W(GFL_STATUS_RELOCK_W)
 ) u_chk (.*);

@@ -19,6 +19,8 @@ module gfl_spray_checker #(
     input wire [  NUM_LANES-1:0] cfg_lane_rst,
     input wire [            7:0] ex_far_locked,
     input wire [            7:0] ex_far_healthy,
+    input wire [           31:0] ex_far_relock,
+    input wire                   ex_far_relock_valid,
     input wire [            1:0] sp_rb_wr_valid,
     input wire [           23:0] sp_rb_wr_seq,
     input wire [           11:0] sp_next_seq,
@@ -247,8 +249,11 @@ module gfl_spray_checker #(
   logic [NL-1:0] locked_p;
   logic [NL-1:0] healthy_p;
   logic [NL-1:0] data_en_p;
-  logic [NL-1:0] unseen_q;  // stopped lanes whose far lock bit has not been low since
+  logic [NL-1:0] unseen_q;  // stopped lanes the far RX has not been seen to lock again
   logic [NL-1:0] unseen_p;
+  logic [3:0] held[NL];  // far lock count while the lane was last stopped
+  logic [NL-1:0] held_known;
+  logic [NL-1:0] far_newer;
 
   wire  [NL-1:0] running_now = cfg_lane_tx_en & ~cfg_lane_rst;
 
@@ -260,11 +265,29 @@ module gfl_spray_checker #(
     unseen_p  <= unseen_q;
   end
 
+  always_comb begin
+    for (int l = 0; l < NL; l++) begin
+      far_newer[l] = ex_far_locked[l] && (!held_known[l] || ex_far_relock[4*l+:4] != held[l]);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       unseen_q <= '0;
+      held_known <= '0;
+      for (int l = 0; l < NL; l++) held[l] <= '0;
     end else begin
-      unseen_q <= (unseen_q | (running_p & ~running_now)) & ex_far_locked[NL-1:0];
+      if (lc_flush) begin
+        unseen_q <= '0;
+      end else begin
+        unseen_q <= (unseen_q & ~(running_now & far_newer)) | (running_p & ~running_now);
+      end
+      for (int l = 0; l < NL; l++) begin
+        if (!running_now[l]) begin
+          held[l] <= ex_far_relock[4*l+:4];
+          held_known[l] <= ex_far_relock_valid;
+        end
+      end
     end
   end
 
@@ -305,10 +328,10 @@ module gfl_spray_checker #(
       ##1 (|new_rule) |-> (write_nak & ~data_en_p) == '0)
   else $error("NAK on lanes %b, off the far-locked data lanes %b", write_nak, new_rule);
 
-  // A restarted lane waits for its far lock bit to go low and high again
+  // A restarted lane waits for a far lock newer than the one held while it was stopped
   assert property (@(posedge clk) disable iff (!rst_n)
       ##1 ((data_write | write_nak) & unseen_p) == '0)
-  else $error("DATA or NAK on lanes %b before a far unlock", data_write | write_nak);
+  else $error("DATA or NAK on lanes %b before a far relock", data_write | write_nak);
 
   // NAK COPIES
   // Every accepted NAK request is written exactly twice. The copies share a
