@@ -336,7 +336,8 @@ models outside CI.
        second NAK one to two NAK periods later.
      - minor
      - Fixed. A lane that has stopped running takes no DATA and no NAK until
-       FAR_LANES has shown it unlocked and then locked.
+       a STATUS shows it locked with a lock count other than the one held
+       while it was stopped (Interface, Restarted lanes).
      - top_lane_readd_fast, gfl_spray_checker
      - in the suite
    * - 30

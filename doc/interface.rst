@@ -304,6 +304,10 @@ Payload bit p is flit bit p + 32. Payload bits not listed are sent 0.
    * - STATUS
      - [31:16]
      - STATUS number, mod 65536 (INIT and STATUS flits)
+   * - STATUS
+     - [63:32]
+     - lock counts, bits [35+4j:32+4j] count mod 16 the rises of bit j of
+       the locked mask since the sender's rst_n (Restarted lanes)
    * - INIT
      - [1:0]
      - sender's epoch, equal to the header epoch
@@ -493,10 +497,9 @@ written into the queues as follows.
   lane that is about to be removed.
 * Every NAK is placed twice, on two different lanes when two can take it, so
   that one uncorrectable codeword does not cost a second NAK round.
-* A lane that has stopped running takes no DATA and no NAK again until
-  FAR_LANES has shown it unlocked and then locked. A far RX that has not yet
-  noticed the stop still reports the lane locked, and flits placed on the
-  restarted lane before it relocks would be lost.
+* A lane that has stopped running takes no DATA and no NAK again until a
+  STATUS shows that the far RX has locked it since the stop (Restarted
+  lanes).
 * INIT and STATUS go on every running lane.
 * A lane never sends two flits of one kind in consecutive slots, where the
   kinds are DATA of each bank (seq[1:0]) and NAK. A flit that would follow
@@ -506,6 +509,52 @@ written into the queues as follows.
   Slot alternation). A queued INIT also never follows a queued INIT, but the
   INIT a side in INIT forms in an empty slot can, because the RX merge pairs
   INIT flits.
+
+Restarted lanes
+~~~~~~~~~~~~~~~
+
+A far RX that has not yet noticed that a TX lane stopped still reports the
+lane locked to the old stream, and flits placed on the restarted lane before
+the far RX relocks would be lost. The STATUS that reports the loss of lock
+cannot be relied on, because it is sent once and can be lost in one
+uncorrectable codeword, at an RX lane of ours in reset or hunting (a lane
+soft reset resets both halves of the lane), or for want of a TX lane when
+the far end stopped all of its own.
+
+Every STATUS therefore carries a lock count for each far lane ID j, which
+counts mod 16 the rises of bit j of the sender's locked mask since its
+rst_n. A re-initialization leaves the counts alone. A count steps in the
+cycle its mask bit rises, so a STATUS that shows a lane locked carries the
+count of that lock, and every later STATUS repeats it until the next lock.
+
+The receiver keeps the lock counts of the STATUS that FAR_LANES was last
+taken from, with a valid bit that sets when a STATUS passes the STATUS number
+rule. A flush clears the counts and the valid bit with FAR_LANES. For each of
+its TX lanes the sender keeps a wait bit and a held count with its own valid
+bit:
+
+* In every cycle in which lane l is not running, the held count and its
+  valid bit take the kept count of lane l and the kept valid bit.
+* The wait bit sets in the cycle lane l stops running.
+* The wait bit clears in a cycle in which lane l runs, FAR_LANES shows it
+  locked and either the held count is not valid or the kept count differs
+  from it.
+* A flush clears every wait bit.
+
+A lane whose wait bit is set counts as not far-locked for DATA and NAK, and
+the bit is read a cycle after it changes, so a lane released in cycle c can
+take DATA from cycle c+2. INIT and STATUS are not held back.
+
+The first STATUS taken after the far RX has locked the restarted stream
+releases the lane, whichever earlier STATUS was lost, because it carries a
+count that no STATUS before the stop did. A STATUS formed before the stop
+and received while the lane is still stopped only moves the held count. Two
+cases remain. A STATUS formed before the far RX noticed the stop, received
+after the restart, releases the lane early when it reports a lock of the old
+stream that no STATUS taken before had shown, and the flits placed on the
+lane until the far RX relocks are then lost and replayed. A lane is held
+until the next far lock when the far RX locked it a multiple of 16 times
+between the held STATUS and the one that shows the new lock.
 
 Adding and removing a lane
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -523,7 +572,8 @@ To add TX lane l:
    reports it in its next STATUS, which it sends at once because its lock mask
    changed.
 4. FAR_LANES bit l sets at this end, and new DATA is placed on lane l from
-   the next cycle. LANE_TX_DATA of lane l starts to count. Replays and NAKs
+   the next cycle, or from the cycle after that when the lane has stopped
+   since the last flush (Restarted lanes). LANE_TX_DATA of lane l starts to count. Replays and NAKs
    follow once the far healthy bit sets, which for a lane the far RX had
    locked before takes HEALTH_CLEAN health windows of the far RX (Lane ID
    and health).
@@ -1112,11 +1162,11 @@ STATUS was lost. Its reset value of 4096 cycles keeps STATUS to about 0.35% of
 an NRZ lane (1.4% at 1024 cycles, which left all-NRZ lane sets too close to
 the goodput target). Each STATUS carries a 16-bit number, 0 for
 the first after entering UP and one more for each later STATUS. The copies of
-one STATUS on different lanes carry the same number and masks. A change of
+one STATUS on different lanes carry the same number, masks and lock counts. A change of
 LANE_LOCK or LOCAL_LANES in cycle c starts a STATUS in cycle c+1, and every
-STATUS copy written into a lane queue from cycle c+3 on carries the new masks.
-A copy written in cycle c+1 or c+2 carries the old masks, even when its number
-was taken after the change. A copy still waiting to be written into a lane
+STATUS copy written into a lane queue from cycle c+3 on carries the new masks
+and lock counts. A copy written in cycle c+1 or c+2 carries the old ones, even
+when its number was taken after the change. A copy still waiting to be written into a lane
 queue when the next STATUS is due is replaced by the next one, and copies
 already in a queue go out as they are, with the mark they took when written.
 
@@ -1435,7 +1485,8 @@ A re-initialization flushes:
   with RAM reads in flight cancelled,
 * G, every P, the NAK request state, the lost set and the NAK timers,
 * the resequencer occupancy,
-* the far lane status (FAR_LANES) and the last STATUS number taken,
+* the far lane status (FAR_LANES), the far lock counts, the last STATUS
+  number taken and the wait bits of restarted lanes,
 * the stored peer epoch with its valid bit, a pending INIT answer and both
   guard timers.
 

@@ -29,6 +29,7 @@ module tb_gls_rx_health;
   wire [NUM_LANES*GFL_LANE_W-1:0] ex_lane_id;
   wire [GFL_STATUS_MASK_W-1:0] ex_local_locked;
   wire [GFL_STATUS_MASK_W-1:0] ex_local_healthy;
+  wire [GFL_STATUS_RELOCKS_W-1:0] ex_local_relock;
 
   // The netlist is synthesized at the default of eight lanes and has no parameter
   gfl_rx_health u_dut (
@@ -49,11 +50,12 @@ module tb_gls_rx_health;
       .ex_lane_healthy  (ex_lane_healthy),
       .ex_lane_id       (ex_lane_id),
       .ex_local_locked  (ex_local_locked),
-      .ex_local_healthy (ex_local_healthy)
+      .ex_local_healthy (ex_local_healthy),
+      .ex_local_relock  (ex_local_relock)
   );
 
-  wire [NUM_LANES*(1+GFL_LANE_W)+2*GFL_STATUS_MASK_W-1:0] outputs_all = {
-    ex_lane_healthy, ex_lane_id, ex_local_locked, ex_local_healthy
+  wire [NUM_LANES*(1+GFL_LANE_W)+2*GFL_STATUS_MASK_W+GFL_STATUS_RELOCKS_W-1:0] outputs_all = {
+    ex_lane_healthy, ex_lane_id, ex_local_locked, ex_local_healthy, ex_local_relock
   };
 
   task check_known;

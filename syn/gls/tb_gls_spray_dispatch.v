@@ -22,6 +22,8 @@ module tb_gls_spray_dispatch;
   reg [NUM_LANES-1:0] cfg_lane_rst;
   reg [GFL_STATUS_MASK_W-1:0] ex_far_locked;
   reg [GFL_STATUS_MASK_W-1:0] ex_far_healthy;
+  reg [GFL_STATUS_RELOCKS_W-1:0] ex_far_relock;
+  reg ex_far_relock_valid;
   reg [NUM_LANES-1:0] enc_slot_req;
   reg [NUM_LANES*QUEUE_COUNT_W-1:0] lane_count;
   reg [NUM_LANES*QUEUE_COUNT_W-1:0] lane_count_next;
@@ -62,6 +64,8 @@ module tb_gls_spray_dispatch;
       .cfg_lane_rst        (cfg_lane_rst),
       .ex_far_locked       (ex_far_locked),
       .ex_far_healthy      (ex_far_healthy),
+      .ex_far_relock       (ex_far_relock),
+      .ex_far_relock_valid (ex_far_relock_valid),
       .enc_slot_req        (enc_slot_req),
       .lane_count          (lane_count),
       .lane_count_next     (lane_count_next),
@@ -148,6 +152,10 @@ module tb_gls_spray_dispatch;
       cfg_lane_rst = ({$random(seed)} % 50) == 0 ? $random(seed) : {NUM_LANES{1'b0}};
       ex_far_locked = step > 10 && ({$random(seed)} % 40) != 0 ? running_seen : $random(seed);
       ex_far_healthy = ex_far_locked & (({$random(seed)} % 8) == 0 ? $random(seed) : 8'hff);
+      if (({$random(seed)} % 30) == 0) begin
+        ex_far_relock = $random(seed);
+        ex_far_relock_valid = !lc_flush;
+      end
       lc_reinit_next = ({$random(seed)} % 150) == 0;
       lc_flush = lc_reinit_next || (lc_flush && ({$random(seed)} % 2) == 0);
 
@@ -208,6 +216,8 @@ module tb_gls_spray_dispatch;
     cfg_lane_rst = {NUM_LANES{1'b0}};
     ex_far_locked = {GFL_STATUS_MASK_W{1'b0}};
     ex_far_healthy = {GFL_STATUS_MASK_W{1'b0}};
+    ex_far_relock = {GFL_STATUS_RELOCKS_W{1'b0}};
+    ex_far_relock_valid = 1'b0;
     enc_slot_req = {NUM_LANES{1'b0}};
     lane_count = {NUM_LANES * QUEUE_COUNT_W{1'b0}};
     lane_count_next = {NUM_LANES * QUEUE_COUNT_W{1'b0}};
