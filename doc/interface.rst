@@ -518,8 +518,8 @@ lane locked to the old stream, and flits placed on the restarted lane before
 the far RX relocks would be lost. The STATUS that reports the loss of lock
 cannot be relied on, because it is sent once and can be lost in one
 uncorrectable codeword, at an RX lane of ours in reset or hunting (a lane
-soft reset resets both halves of the lane), or for want of a TX lane when
-the far end stopped all of its own.
+soft reset resets both halves of the lane), or for want of a running TX lane
+when the far end has stopped all of its own.
 
 Every STATUS therefore carries a lock count for each far lane ID j, which
 counts mod 16 the rises of bit j of the sender's locked mask since its
@@ -527,11 +527,10 @@ rst_n. A re-initialization leaves the counts alone. A count steps in the
 cycle its mask bit rises, so a STATUS that shows a lane locked carries the
 count of that lock, and every later STATUS repeats it until the next lock.
 
-The receiver keeps the lock counts of the STATUS that FAR_LANES was last
-taken from, with a valid bit that sets when a STATUS passes the STATUS number
-rule. A flush clears the counts and the valid bit with FAR_LANES. For each of
-its TX lanes the sender keeps a wait bit and a held count with its own valid
-bit:
+We keep the lock counts of the STATUS that FAR_LANES was last taken from,
+with a valid bit that sets when a STATUS passes the STATUS number rule. A
+flush clears the counts and the valid bit with FAR_LANES. For each TX lane l
+we also keep a wait bit and a held count with a valid bit of its own:
 
 * In every cycle in which lane l is not running, the held count and its
   valid bit take the kept count of lane l and the kept valid bit.
@@ -541,13 +540,14 @@ bit:
   from it.
 * A flush clears every wait bit.
 
-A lane whose wait bit is set counts as not far-locked for DATA and NAK, and
-the bit is read a cycle after it changes, so a lane released in cycle c can
-take DATA from cycle c+2. INIT and STATUS are not held back.
+A lane whose wait bit is set counts as not far-locked for DATA and NAK. When
+the bit clears in cycle c, because the rule held in cycle c - 1, the lane can
+take DATA and NAK from cycle c+1. INIT and STATUS are not held back.
 
 The first STATUS taken after the far RX has locked the restarted stream
-releases the lane, whichever earlier STATUS was lost, because it carries a
-count that no STATUS before the stop did. A STATUS formed before the stop
+releases the lane, whichever earlier STATUS was lost, because its count is
+one past that of the far RX's last lock of the old stream, the newest count
+an earlier STATUS can carry. A STATUS formed before the stop
 and received while the lane is still stopped only moves the held count. Two
 cases remain. A STATUS formed before the far RX noticed the stop, received
 after the restart, releases the lane early when it reports a lock of the old

@@ -189,11 +189,23 @@ module gfl_rx_health_checker #(
   generate
     for (id = 0; id < MASK_W; id++) begin : g_relock
       wire [RELOCK_W-1:0] count = ex_local_relock[id*RELOCK_W+:RELOCK_W];
+      logic [RELOCK_W-1:0] count_q;
+      logic locked_q;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          count_q  <= '0;
+          locked_q <= 1'b0;
+        end else begin
+          count_q  <= count;
+          locked_q <= ex_local_locked[id];
+        end
+      end
 
       a_relock_count :
       assert property (@(posedge clk) disable iff (!rst_n)
-          ##1 count == $past(count) + RELOCK_W'(ex_local_locked[id] && !$past(ex_local_locked[id])))
-      else $error("far lane ID %0d lock count %0d, was %0d", id, count, $past(count));
+          count == count_q + RELOCK_W'(ex_local_locked[id] && !locked_q))
+      else $error("far lane ID %0d lock count %0d, was %0d", id, count, count_q);
     end
   endgenerate
 
