@@ -534,22 +534,21 @@ we also keep a wait bit and a held count with a valid bit of its own:
 
 * In every cycle in which lane l is not running, the held count and its
   valid bit take the kept count of lane l and the kept valid bit.
-* The wait bit sets in the cycle lane l stops running.
-* The wait bit clears in a cycle in which lane l runs, FAR_LANES shows it
+* The wait bit sets when lane l stops running.
+* The wait bit clears after a cycle in which lane l runs, FAR_LANES shows it
   locked and either the held count is not valid or the kept count differs
   from it.
 * A flush clears every wait bit.
 
 A lane whose wait bit is set counts as not far-locked for DATA and NAK. When
-the bit clears in cycle c, because the rule held in cycle c - 1, the lane can
-take DATA and NAK from cycle c+1. INIT and STATUS are not held back.
+the wait bit clears after cycle c, the lane can take DATA and NAK from cycle
+c+2. INIT and STATUS are not held back.
 
 The first STATUS taken after the far RX has locked the restarted stream
 releases the lane, whichever earlier STATUS was lost, because its count is
 one past that of the far RX's last lock of the old stream, the newest count
-an earlier STATUS can carry. A STATUS formed before the stop
-and received while the lane is still stopped only moves the held count. Two
-cases remain. A STATUS formed before the far RX noticed the stop, received
+an earlier STATUS can carry. A STATUS formed before the stop and received
+while the lane is still stopped only moves the held count. Two cases remain. A STATUS formed before the far RX noticed the stop, received
 after the restart, releases the lane early when it reports a lock of the old
 stream that no STATUS taken before had shown, and the flits placed on the
 lane until the far RX relocks are then lost and replayed. A lane is held
@@ -573,10 +572,10 @@ To add TX lane l:
    changed.
 4. FAR_LANES bit l sets at this end, and new DATA is placed on lane l from
    the next cycle, or from the cycle after that when the lane has stopped
-   since the last flush (Restarted lanes). LANE_TX_DATA of lane l starts to count. Replays and NAKs
-   follow once the far healthy bit sets, which for a lane the far RX had
-   locked before takes HEALTH_CLEAN health windows of the far RX (Lane ID
-   and health).
+   since the last flush (Restarted lanes). LANE_TX_DATA of lane l starts to
+   count. Replays and NAKs follow once the far healthy bit sets, which for
+   a lane the far RX had locked before takes HEALTH_CLEAN health windows of
+   the far RX (Lane ID and health).
 
 To remove TX lane l:
 
@@ -1162,13 +1161,14 @@ STATUS was lost. Its reset value of 4096 cycles keeps STATUS to about 0.35% of
 an NRZ lane (1.4% at 1024 cycles, which left all-NRZ lane sets too close to
 the goodput target). Each STATUS carries a 16-bit number, 0 for
 the first after entering UP and one more for each later STATUS. The copies of
-one STATUS on different lanes carry the same number, masks and lock counts. A change of
-LANE_LOCK or LOCAL_LANES in cycle c starts a STATUS in cycle c+1, and every
-STATUS copy written into a lane queue from cycle c+3 on carries the new masks
-and lock counts. A copy written in cycle c+1 or c+2 carries the old ones, even
-when its number was taken after the change. A copy still waiting to be written into a lane
-queue when the next STATUS is due is replaced by the next one, and copies
-already in a queue go out as they are, with the mark they took when written.
+one STATUS on different lanes carry the same number, masks and lock counts.
+A change of LANE_LOCK or LOCAL_LANES in cycle c starts a STATUS in cycle c+1,
+and every STATUS copy written into a lane queue from cycle c+3 on carries the
+new masks and lock counts. A copy written in cycle c+1 or c+2 carries the old
+ones, even when its number was taken after the change. A copy still waiting
+to be written into a lane queue when the next STATUS is due is replaced by
+the next one, and copies already in a queue go out as they are, with the mark
+they took when written.
 
 A side that is not UP therefore sends no flit from which its peer takes a mark
 or an ack, only INIT. Its G and its delivered ack
