@@ -338,7 +338,8 @@ models outside CI.
      - Fixed. A lane that has stopped running takes no DATA and no NAK until
        a STATUS shows it locked with a lock count other than the one held
        while it was stopped (Interface, Restarted lanes).
-     - top_lane_readd_fast, gfl_spray_checker
+     - top_lane_readd_fast, gfl_spray_checker, gfl_rx_health_checker
+       (a_relock_count)
      - in the suite
    * - 30
      - STATUS carries no order. Far RX lanes 3 and 4 lose lock 20 cycles apart,
