@@ -14,6 +14,11 @@ FORMAL_PROOFS := \
 
 .PHONY: formal
 
+# The proofs run JOBS at a time, the longest first. Each gets its own folder,
+# because run_formal.sh writes the small definitions into the folder it is given.
+FORMAL_LONG := rs_dec spray_ingress
+
 formal:
 	@mkdir -p $(FORMAL_BUILD)
-	@formal/run_formal.sh $(FORMAL_BUILD) $(FORMAL_PROOFS)
+	@printf '%s\n' $(filter $(FORMAL_LONG),$(FORMAL_PROOFS)) $(filter-out $(FORMAL_LONG),$(FORMAL_PROOFS)) | \
+	  xargs -P $(JOBS) -I{} formal/run_formal.sh $(FORMAL_BUILD)/{} {}
