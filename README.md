@@ -116,18 +116,18 @@ test, Verilator 5.052), except where the row says otherwise.
 | tests | all pass | 120 passed, 0 failed, no known failure | make test (in .ci/run) |
 | .ci/run on a clean clone, 8 cores, empty HOME | half an hour and under 150 CPU-minutes | 54 minutes 3 s wall, 121.3 CPU-minutes user and 2.6 system, on six cores for its first 44 minutes beside a two-core CI run and a layout run, then on eight: 120 tests passed, no known failure, mutants 35 killed and 3 waived (schema build 1,535 s), formal 8 of 8, coverage passed. The CPU time is met, the wall time is not measured on a free machine, and the two-core run before the sub-block splits took less CPU (45 minutes 35 s, 79.2 CPU-minutes), see Known issues | .ci/run |
 | the same on two cores (taskset -c 0,1, so JOBS=2), clean clone of the release RTL before its last five tests, empty HOME | well under 120 minutes | 1 hour 28 minutes 8 s wall, 155.6 CPU-minutes user and 2.4 system: 115 tests passed, no known failure, mutants 35 killed and 3 waived (schema build 826 s), formal 8 of 8, coverage passed, with layout runs, a synthesis run and testbench builds on the other six cores. Met, but not well inside the limit, because the top-level tests now take two to four times their earlier CPU time (Known issues). On the commit before the sub-block splits and the counter module the same run took 45 minutes 35 s and 79.2 CPU-minutes | .ci/run under taskset -c 0,1 |
-| CPU time of top_traffic_pam4x8 (10,507 cycles), coverage build | reported only | 15.0 s, against 26.4 s before the simulation changes | make test (top_traffic_pam4x8) |
-| CPU time of top_goodput (about 221,000 cycles), coverage build | reported only | 367 s, against 1,686 s of wall time in the CI run before the simulation changes, with the same goodput figures | make test (top_goodput) |
-| CPU time of top_goodput_rt1 and top_latency, coverage build | reported only | 239 s and 135 s | make test (top_goodput_rt1, top_latency) |
-| CPU time of top_rogue_stale, top_status_forget, top_status_forget_in_init and top_link_down_timeout, coverage build, seed 1, outside a .ci/run | reported only | 17 s, 47 s, 16 s and 9 s | make test (top_rogue_stale, top_status_forget, top_status_forget_in_init, top_link_down_timeout) |
-| CPU time of top_lock_loss_bad, top_lock_loss_uncorr, top_irq_w1c_last_bit, top_status_upper_half and top_status_epoch_edge, coverage build, seed 1, outside a .ci/run, on a machine at a load of about 30 | reported only | 13 s, 9 s, 9 s, 10 s and 107 s (39,725 cycles, 57 s for the version with the shorter hold). top_traffic_pam4x8 took 9 s beside the first four, and 27 s in a later run in which the lost-lock tests and top_status_upper_half took 27 to 32 s, so the load moves these figures by a factor of up to three | make top_lock_loss_bad top_lock_loss_uncorr top_irq_w1c_last_bit top_status_upper_half top_status_epoch_edge |
-| top-level testbench build with coverage, one compiler job | reported only | 14 min 53 s wall and 13.2 CPU-minutes, two of the eight -O0 groups compiled beside it and not counted, on a machine with a load of about 15 | make build/tb/Vtb_top TOP_BUILD_JOBS=1 |
+| CPU time of top_traffic_pam4x8 (10,507 cycles), coverage build, seed 1, in one make test run with 2 jobs on a machine at a load of about 10 | reported only | 4.1 s, against 26.4 s before the simulation changes | make test JOBS=2 (top_traffic_pam4x8) |
+| CPU time of top_goodput (about 221,000 cycles), coverage build, the same run | reported only | 84 s, against 1,686 s of wall time in the CI run before the simulation changes, with the same goodput figures | make test JOBS=2 (top_goodput) |
+| CPU time of top_goodput_rt1, top_goodput_rt2, top_goodput_mix and top_latency, coverage build, the same run | reported only | 58 s, 65 s, 30 s and 32 s | make test JOBS=2 (top_goodput_rt1, top_goodput_rt2, top_goodput_mix, top_latency) |
+| CPU time of top_rogue_stale, top_status_forget, top_status_forget_in_init and top_link_down_timeout, coverage build, the same run | reported only | 4 s, 10 s, 7 s and 3 s | make test JOBS=2 (top_rogue_stale, top_status_forget, top_status_forget_in_init, top_link_down_timeout) |
+| CPU time of top_lock_loss_bad, top_lock_loss_uncorr, top_irq_w1c_last_bit, top_status_upper_half and top_status_epoch_edge, coverage build, the same run | reported only | 5 s, 4 s, 4 s, 4 s and 13 s (39,725 cycles). At a load of about 30 the same tests took 9 to 32 s and 107 s, so the load moves these figures by a factor of up to eight (Known issues) | make test JOBS=2 (top_lock_loss_bad, top_lock_loss_uncorr, top_irq_w1c_last_bit, top_status_upper_half, top_status_epoch_edge) |
+| top-level testbench build with coverage, two compiler jobs, on a machine at a load of about 6 | reported only | 4 min 32 s wall and 7.9 CPU-minutes, 1.8 GB peak (the Verilator front end) | make build/tb/Vtb_top TOP_BUILD_JOBS=2 |
 | line and branch coverage of the RTL, block | 90% | lines 1131 of 1131 (100%), branches 566 of 572 (99.0%) | make coverage |
 | cover points and bins of the test plan | all hit | 339 of 339 | make coverage |
 | formal proofs | all pass | 8 of 8 pass, 7 unbounded (link_ctrl and spray_lane by pdr, reseq_window and reseq_data by k-induction at k=10, spray_ingress, replay and replay_nak at k=4) and rs_dec bounded at depth 28, which spans one 5-beat codeword in, its latency bound of 19 cycles and its 5 beats out with the queue full behind it (doc/test_plan.rst, What is not proven), 259 s of proof time in the .ci/run above | make formal |
 | mutants of the FEC units | all killed or waived | 9 killed, 1 waived (M13, by reasoning) | make mutants JOBS=2 |
 | mutants of the units tested at the top level, one schema build | all killed or waived | 26 killed, each by its table test alone (M21 by top_nak_period_start, M38 on seed 1 only by top_status_order, since replaced by top_status_upper_half, doc/test_plan.rst, Choice of tests), 2 proved equivalent by eqy (M26, M32), no survivor | make mutants JOBS=2 |
-| make mutants from an empty build folder, 2 jobs, on a machine loaded by other builds | reported only | 25 min 58 s wall and 25.3 CPU-minutes, against 22 min 36 s and 29.2 CPU-minutes before each row was given its fastest killing test. The schema build took 1,424 s of it (1,159 s before, under less load), and the schema runs took 132 s of wall time and 168 CPU-s (196 s of wall time before) | make mutants JOBS=2 TOP_BUILD_JOBS=2 |
+| make mutants from an empty build folder, 2 jobs, on a machine at a load of about 12 | reported only | 8 min 57 s wall and 11.5 CPU-minutes, 35 killed and 3 waived. The schema build took 489 s of it, and the schema runs 47 s of wall time and 43 CPU-s | make mutants JOBS=2 |
 | top_traffic_pam4x8 (seed 1, 10,507 cycles) with gfl_link_ctrl, gfl_regs, gfl_align, gfl_rs_syndrome and gfl_rs_roots as synthesized netlists in both gfl_top, outside a .ci/run | pass, log as on RTL | pass, log the same as the RTL run apart from timing lines, 28 s run | make gls-top |
 | the same with gfl_rs_ribm, gfl_rs_forney and gfl_rx_extract added as netlists | pass, log as on RTL | not run, the libraries built but the testbench not, for lack of free memory (Known issues) | make gls-top |
 | protocol models | no error | link: 1.69 M and 3.91 M states to depth 20 in two runs, replay pipeline: 895,004 states, full, in about 180 s | make model (run once, not in CI) |
@@ -408,10 +408,10 @@ checked which delays those arcs get at BC.
 - M21 (a first NAK period one cycle longer after a flush) survived its first table test. The specification now places the start and end of the first NAK period after rst_n and after a re-initialization (doc/interface.rst, NAK flits), and top_nak_period_start, now the row's table test, checks them at B through NAK_PERIOD writes timed from those starts. make mutants kills the row there, on the RX NAK checker's a_nak_due_requested, and dv/mutants/known_survivors.tsv is empty. The other rows that survived their first table tests (M04, M24, M27, M31, M34) are now killed by their table tests alone, as doc/test_plan.rst (Mutants) lists. Mutants M06, M07, M20, M23 and M28 left the table because their lines were rewritten.
 - The sub-blocks of gfl_reseq and gfl_replay have been checked unevenly. The first split of gfl_reseq, with its read stage, output buffer and client beat in one block, passed make lint, make elab, the reseq_window and reseq_data proofs and eight top-level tests on seed 1 (top_goodput, top_traffic_pam4x8, top_random_errors, top_one_bank_8lanes, top_seq_wrap_replay, top_cover_init_reorder, top_rx_queue_stress, top_backpressure_long), with the goodput figures of Measured results. The slicing of that block and the split of gfl_replay have passed make lint, make elab and the reseq_window, reseq_data, replay and replay_nak proofs, and the testbench with its bound checkers elaborates on them, but no top-level test has run on them yet. The mutant rows M05, M08, M22 and M24 now point at the sub-block files and hold their text there, and have not been run since the move.
 - The decoder's formal proof is bounded at depth 28 at 5-beat codewords, which spans the first codeword's passage at the latency bound with four more queued behind it, but not the second codeword's latency bound or a correcting codeword that follows a correcting one.
-- make formal took 971 s on a machine loaded by other builds, with link_ctrl alone at 461 s of its 600 s limit, against 194 s of proof time in the .ci/run of Measured results, so a proof can time out and fail the target on a busy machine.
+- Each proof of make formal has a 600 s limit. With two jobs on a machine at a load of about 12 the target took 98 s and its longest proof (rs_dec) 57 s, but an earlier run on a busier machine had link_ctrl, since changed, at 461 s, so a proof can still time out and fail the target on a busy machine.
 - The replay buffer's proof leaves the NAK record scan open and proves the candidate check before a read against the holdoff bits as the unit holds them, but not how those bits are set, cleared and rotated, nor any ack timeout rule. The record queue and scan are proven apart (replay_nak) with free O, N and holdoff bits. The replay proof checks a replay's data against the flit written for its number only while that number has been written once since the flush (Test plan, Formal proofs).
 - Each schema row's test is the candidate that killed it in the least CPU time in one timing run on seed 1 (doc/test_plan.rst, Choice of tests). The candidates were the row's own tests, the 14 top-level tests with the lowest CPU time and five to eight tests of its unit, not the whole suite. The 19 rows killed within 4 s were run on only 9 to 11 of their candidates, the timings are single runs on a machine loaded far beyond its cores, and the FEC units' rows keep their unit tests without a comparison. The schema build is most of the time of make mutants (1,424 of 1,558 s), so the test choice saves CPU time but little wall time.
-- The top-level tests take 1.6 to 4 times the CPU time they took before the sub-block splits of the sprayer's ingress, the replay buffer and the resequencer and the counter module of gfl_regs_events. top_goodput took 146 CPU-seconds in the two-core .ci/run before those changes, 494 s in the two-core run after them and 277 s in the eight-core run after them, and top_latency 57, 214 and 115 s. Both runs after the changes shared the machine with other work, so part of the spread is load, but every top-level test slowed. The cause has not been found. One possibility, not checked, is that Verilator no longer inlines the new sub-blocks, whose ports carry whole flits, and copies those ports on every evaluation. The two-core .ci/run took 1 hour 28 minutes after the changes, inside the 120-minute limit but not well inside it.
+- The CPU time of the top-level tests depends on the load of the machine far more than on the RTL. top_goodput took 92 CPU-seconds on the present RTL and 90 s on the commit before the sub-block splits of the sprayer's ingress, the replay buffer and the resequencer and the counter module of gfl_regs_events, run at the same time with the same goodput figures (make top_goodput). It took 146 s in the two-core .ci/run before those changes, and 494 s and 277 s in the two .ci/runs after them, which shared the machine with other work. The splits did not slow the simulation. Verilator inlines every new sub-block into gfl_top, the two models differ by 1% in code size, and a profile of top_traffic_pam4x8 shows no port copies. About 38% of its time goes to the 16 decoders (gfl_rs_dec, which is not inlined) and 39% to the rest of the two gfl_top. The model's code is about 21 MB, so we expect it to slow down most when layout runs and builds share the caches and memory bus, but we have not measured that. Keeping the lane units (gfl_align, gfl_fec_enc, gfl_spray_lane, gfl_rx_lane) out of line made top_goodput 11% slower, and -O2 in place of -O1 for the per-cycle code gained 3% for 9 more CPU-minutes of build, so the build settings are unchanged.
 - gfl_top at eight lanes is synthesized from unit netlists (`make synth-full`), so nothing is optimized across unit boundaries, and it is timed before placement only. The figures of make synth-full come from the RTL before the last design review fixes and before the sub-block splits of the sprayer's ingress, the replay buffer and the resequencer, and the target was not run again on the release RTL: a run started on it was stopped after 45 minutes, still in the sprayer and extractor, to leave the machine to the CI run.
 - Layout: gfl_link_ctrl, gfl_align, gfl_regs, gfl_rs_syndrome, gfl_rs_ribm, gfl_rs_roots, gfl_rx_lane, gfl_rx_health and gfl_reseq_release are routed and pass under the present SDC, with recovery and removal checked, and make gls passes on each routed netlist. gfl_fec_enc is a listed miss after two attempts (best 9,933 violations after one detailed routing pass). gfl_reseq_bank, gfl_replay_bank and gfl_spray_ctrl were stopped on their first attempt, and gfl_rs_forney and eleven more sub-blocks of the sprayer, the extractor, the replay buffer and the resequencer have not been laid out, so the layouts cover only part of the block (Layout, What the runs cover). The decoder's own codeword buffer, queue and output stage sit in gfl_rs_dec beside its sub-blocks and have no layout target.
 - `make gls-top` has run with five units as gates (gfl_link_ctrl, gfl_regs, gfl_align, gfl_rs_syndrome and gfl_rs_roots). gfl_spray, gfl_rx_extract, gfl_replay, gfl_reseq, gfl_fec_enc, gfl_rs_ribm and gfl_rs_forney have not yet run as gates in it, although the target swaps them by default. The netlists of gfl_rs_ribm, gfl_rs_forney and gfl_rx_extract are synthesized on the present RTL and all eight libraries are built (gfl_rx_extract at eight lanes in 28 min 49 s at 3.7 GB), but the testbench was not, because the machine seldom had 8 GB of memory free beside the layout runs and the libraries were ready too late for its hour-long build. gfl_spray, gfl_replay, gfl_reseq and gfl_fec_enc were not synthesized for it, because their RTL is being restructured. tb_top fixes eight lanes, so a run at fewer lanes would need a lane parameter in tb_top. The unit wrappers pass inputs to the gates 1 fs late, which orders the library calls after the RTL flops of the same edge and is not a timing check. The two flop cell models are our own (syn/models/asap7_flops.v), because the platform's UDP flops race the RTL in Verilator.
