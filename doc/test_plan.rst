@@ -997,8 +997,9 @@ read and see on irq, in dv/tb/gfl_tb_cover_irq.svh.
 Formal proofs
 -------------
 
-make formal runs one SymbiYosys proof per .sby file in formal/ and prints a
-line per proof with its result, engine, depth and run time. The run times
+make formal runs one SymbiYosys proof per .sby file in formal/, JOBS at a
+time with the longest first, and prints a line per proof with its result,
+engine, depth and run time. The run times
 below are from one run of make formal on the shared 8-core machine with a
 load average of 15 to 20 from other builds, 971 s (16 minutes) for all eight.
 An earlier run of the first seven on a quieter machine took 2 minutes 47

@@ -408,7 +408,7 @@ checked which delays those arcs get at BC.
 - M21 (a first NAK period one cycle longer after a flush) survived its first table test. The specification now places the start and end of the first NAK period after rst_n and after a re-initialization (doc/interface.rst, NAK flits), and top_nak_period_start, now the row's table test, checks them at B through NAK_PERIOD writes timed from those starts. make mutants kills the row there, on the RX NAK checker's a_nak_due_requested, and dv/mutants/known_survivors.tsv is empty. The other rows that survived their first table tests (M04, M24, M27, M31, M34) are now killed by their table tests alone, as doc/test_plan.rst (Mutants) lists. Mutants M06, M07, M20, M23 and M28 left the table because their lines were rewritten.
 - The sub-blocks of gfl_reseq and gfl_replay have been checked unevenly. The first split of gfl_reseq, with its read stage, output buffer and client beat in one block, passed make lint, make elab, the reseq_window and reseq_data proofs and eight top-level tests on seed 1 (top_goodput, top_traffic_pam4x8, top_random_errors, top_one_bank_8lanes, top_seq_wrap_replay, top_cover_init_reorder, top_rx_queue_stress, top_backpressure_long), with the goodput figures of Measured results. The slicing of that block and the split of gfl_replay have passed make lint, make elab and the reseq_window, reseq_data, replay and replay_nak proofs, and the testbench with its bound checkers elaborates on them, but no top-level test has run on them yet. The mutant rows M05, M08, M22 and M24 now point at the sub-block files and hold their text there, and have not been run since the move.
 - The decoder's formal proof is bounded at depth 28 at 5-beat codewords, which spans the first codeword's passage at the latency bound with four more queued behind it, but not the second codeword's latency bound or a correcting codeword that follows a correcting one.
-- Each proof of make formal has a 600 s limit. With two jobs on a machine at a load of about 12 the target took 98 s and its longest proof (rs_dec) 57 s, but an earlier run on a busier machine had link_ctrl, since changed, at 461 s, so a proof can still time out and fail the target on a busy machine.
+- Each proof of make formal has a 600 s limit. With two jobs on a machine at a load of about 12 the target took 98 s and its longest proof (rs_dec) 57 s, but a run on a machine at a load of 15 to 20 had link_ctrl at 461 s, where a quieter run took 6 s, so a proof can still time out and fail the target on a busy machine.
 - The replay buffer's proof leaves the NAK record scan open and proves the candidate check before a read against the holdoff bits as the unit holds them, but not how those bits are set, cleared and rotated, nor any ack timeout rule. The record queue and scan are proven apart (replay_nak) with free O, N and holdoff bits. The replay proof checks a replay's data against the flit written for its number only while that number has been written once since the flush (Test plan, Formal proofs).
 - Each schema row's test is the candidate that killed it in the least CPU time in one timing run on seed 1 (doc/test_plan.rst, Choice of tests). The candidates were the row's own tests, the 14 top-level tests with the lowest CPU time and five to eight tests of its unit, not the whole suite. The 19 rows killed within 4 s were run on only 9 to 11 of their candidates, the timings are single runs on a machine loaded far beyond its cores, and the FEC units' rows keep their unit tests without a comparison. The schema build is most of the time of make mutants (1,424 of 1,558 s), so the test choice saves CPU time but little wall time.
 - The CPU time of the top-level tests depends on the load of the machine far more than on the RTL. top_goodput took 92 CPU-seconds on the present RTL and 90 s on the commit before the sub-block splits of the sprayer's ingress, the replay buffer and the resequencer and the counter module of gfl_regs_events, run at the same time with the same goodput figures (make top_goodput). It took 146 s in the two-core .ci/run before those changes, and 494 s and 277 s in the two .ci/runs after them, which shared the machine with other work. The splits did not slow the simulation. Verilator inlines every new sub-block into gfl_top, the two models differ by 1% in code size, and a profile of top_traffic_pam4x8 shows no port copies. About 38% of its time goes to the 16 decoders (gfl_rs_dec, which is not inlined) and 39% to the rest of the two gfl_top. The model's code is about 21 MB, so we expect it to slow down most when layout runs and builds share the caches and memory bus, but we have not measured that. Keeping the lane units (gfl_align, gfl_fec_enc, gfl_spray_lane, gfl_rx_lane) out of line made top_goodput 11% slower, and -O2 in place of -O1 for the per-cycle code gained 3% for 9 more CPU-minutes of build, so the build settings are unchanged.
