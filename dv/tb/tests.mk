@@ -98,8 +98,8 @@ TOP_TESTS += top_lock_loss_bad top_lock_loss_uncorr top_irq_w1c_last_bit
 TOP_TESTS += top_status_epoch_edge top_status_upper_half
 
 TESTS += $(TOP_TESTS)
-LONG_TESTS += top_goodput top_goodput_rt1 top_goodput_rt2 top_goodput_mix top_latency top_reinit_errors \
-	top_reinit_traffic
+LONG_TESTS += top_goodput top_goodput_rt1 top_goodput_rt2 top_goodput_mix top_latency top_cover_w1c \
+	top_status_order top_reinit_errors top_reinit_traffic
 
 # Each compiler job of this build takes about 2.5 GB, so at most four run at once
 TOP_BUILD_JOBS ?= $(shell n=$(JOBS); [ $$n -gt 4 ] && n=4; echo $$n)
