@@ -116,7 +116,7 @@ test, Verilator 5.052), except where the row says otherwise.
 | tests | all pass | 120 passed, 0 failed, no known failure | make test (in .ci/run) |
 | .ci/run on a clean clone, 8 cores, empty HOME | half an hour and under 150 CPU-minutes | 54 minutes 3 s wall, 121.3 CPU-minutes user and 2.6 system, on six cores for its first 44 minutes beside a two-core CI run and a layout run, then on eight: 120 tests passed, no known failure, mutants 35 killed and 3 waived (schema build 1,535 s), formal 8 of 8, coverage passed. The CPU time is met, the wall time is not measured on a free machine, and the two-core run before the sub-block splits took less CPU (45 minutes 35 s, 79.2 CPU-minutes), see Known issues | .ci/run |
 | the same on two cores (taskset -c 0,1, so JOBS=2), clean clone of the release RTL before its last five tests, empty HOME | well under 120 minutes | 1 hour 28 minutes 8 s wall, 155.6 CPU-minutes user and 2.4 system: 115 tests passed, no known failure, mutants 35 killed and 3 waived (schema build 826 s), formal 8 of 8, coverage passed, with layout runs, a synthesis run and testbench builds on the other six cores. Met, but not well inside the limit, because the load of the shared machine raised the CPU time of the top-level tests about threefold (Known issues). On the commit before the sub-block splits and the counter module the same run took 45 minutes 35 s and 79.2 CPU-minutes | .ci/run under taskset -c 0,1 |
-| the CI targets on two cores (taskset -c 0,1, so JOBS=2) from an empty build folder, on the shared machine at a load of 4 to 10 | under an hour | 25 min 11 s wall and 42.1 CPU-minutes (40.8 user, 1.3 system): 120 tests passed, no known failure, mutants 35 killed and 3 waived (schema build 468 s), formal 8 of 8, coverage passed | make lint elab mutants test formal coverage JOBS=2 under taskset -c 0,1 |
+| the CI targets on two cores (taskset -c 0,1, so JOBS=2) from an empty build folder, on the shared machine at a load of 4 to 10 | well under 120 minutes | 25 min 11 s wall and 42.1 CPU-minutes (40.8 user, 1.3 system): 120 tests passed, no known failure, mutants 35 killed and 3 waived (schema build 468 s), formal 8 of 8, coverage passed | make lint elab mutants test formal coverage JOBS=2 under taskset -c 0,1 |
 | CPU time of top_traffic_pam4x8 (10,507 cycles), coverage build, seed 1, in one make test run with 2 jobs on a machine at a load of about 10 | reported only | 4.1 s, against 26.4 s before the simulation changes | make test JOBS=2 (top_traffic_pam4x8) |
 | CPU time of top_goodput (about 221,000 cycles), coverage build, the same run | reported only | 84 s, against 1,686 s of wall time in the CI run before the simulation changes, with the same goodput figures | make test JOBS=2 (top_goodput) |
 | CPU time of top_goodput_rt1, top_goodput_rt2, top_goodput_mix and top_latency, coverage build, the same run | reported only | 58 s, 65 s, 30 s and 32 s | make test JOBS=2 (top_goodput_rt1, top_goodput_rt2, top_goodput_mix, top_latency) |
