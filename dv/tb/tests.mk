@@ -102,8 +102,8 @@ TOP_TESTS += top_down_init_ack
 TOP_TESTS += top_lane_rst_pulse
 
 TESTS += $(TOP_TESTS)
-LONG_TESTS += top_goodput top_goodput_rt1 top_goodput_rt2 top_goodput_mix top_latency top_reinit_errors \
-	top_reinit_traffic
+LONG_TESTS += top_goodput top_goodput_rt1 top_goodput_rt2 top_goodput_mix top_latency top_cover_w1c \
+	top_status_order top_reinit_errors top_reinit_traffic
 
 # Each compiler job of this build takes about 2.5 GB, so at most four run at once
 TOP_BUILD_JOBS ?= $(shell n=$(JOBS); [ $$n -gt 4 ] && n=4; echo $$n)
