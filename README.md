@@ -98,9 +98,9 @@ test, Verilator 5.052), except where the row says otherwise.
 | the same at NRZ | 150 cycles | 128 cycles | make test (top_latency) |
 | the same with every codeword corrected by the decoder, PAM4 | reported only | 147 cycles | make test (top_latency) |
 | burst of 40 flits at zero skew, PAM4, worst flit | reported only | 86 cycles | make test (top_latency) |
-| goodput at 8 PAM4 lanes, 1 uncorrectable codeword in 200 per lane, 1 us complete loop (356 cycles), against error-free, 90,000 cycles with about 100 uncorrectable codewords per direction | 98% | 98.54% (A to B), 98.46% (B to A) | make test (top_goodput) |
-| the same at 1 us of lane round trip (loop of 621 cycles) | reported only | 82.7% (A to B), 84.0% (B to A) | make test (top_goodput_rt1) |
-| the same at 2 us of lane round trip (loop of 984 cycles) | reported only | 62.8% (A to B), 61.8% (B to A) | make test (top_goodput_rt2) |
+| goodput at 8 PAM4 lanes, independent symbol errors at 1.40% per symbol (1 uncorrectable codeword in 201 per lane), 1 us complete loop probed under those errors (358 cycles, lane delay 41), against error-free, 90,000 cycles with 115 and 100 uncorrectable codewords | 98% | 98.10% (A to B), 98.69% (B to A), and 98.64% to 99.06% on seeds 2 to 4 (doc/test_plan.rst) | make test (top_goodput) |
+| the same at 1 us of lane round trip (loop of 636 cycles) | reported only | 82.4% (A to B), 80.5% (B to A) | make test (top_goodput_rt1) |
+| the same at 2 us of lane round trip (loop of 992 cycles) | reported only | 60.4% (A to B), 61.0% (B to A) | make test (top_goodput_rt2) |
 | error-free goodput against summed lane capacity at the shortest, 1 us and 2 us loops | within 2% | 99.2% to 99.3% | make test (top_goodput) |
 | goodput against summed lane capacity, 1, 2, 4 and 8 lanes, PAM4, NRZ and mixed | within 2% | 98.99% to 100.5% | make test (top_goodput_mix) |
 | error-free goodput against summed lane capacity over the range grid, all 24 configurations at the shortest, 1 us and 2 us loops, both directions, STATUS_PERIOD at its reset value of 4096, worst point: five NRZ lanes (0, 1, 2, 3, 6), 48 beats of skew, 2 us loop (725.8 cycles) | within 2% | 99.27%, all 72 points from 99.27% to 100.28% and on their loops | make range (seed 1) |
@@ -421,3 +421,5 @@ checked which delays those arcs get at BC.
 - top_lock_loss_bad and top_lock_loss_uncorr check that the lane loses lock after the last spoiled marker or uncorrectable codeword reaches B and within 64 or 400 cycles of it, not to the cycle, because the specification does not fix the aligner's and decoder's delays. Through the loss they check delivery, the lock, error and re-initialization counters and the lane's uncorrectable count, but not CNT_LOST, CNT_DUP or the NAK and replay counters, which the reference model predicts only when no lane loses lock under traffic.
 - The forgetting of the kept STATUS number is shown at the ports by top_status_forget and top_status_forget_in_init, but only well away from the INIT_GUARD + 1 boundary (no lane of B locked for about 760 and 5,300 cycles against 3,001), which the link control checker checks to the cycle, as the extractor checker checks the kept number against a shadow of the rule (a_status_kept).
 - top_status_epoch_edge shows the STATUS number rule at the epoch change only at B's RX port. It lines a STATUS up with the INIT that changes B's stored peer epoch, both in slot 0 of codewords whose last beats are pinned, and takes the two flits to be taken after the same delay, which the ports cannot show. With the pinned beats held 60 cycles the delay from the port to B's LINK_STATUS varied from 18 to 28 cycles between rounds, because a spoiled codeword could still be in a pinned lane's decoder, and the rounds at 2 and 3 cycles disagreed with the rule. Held 150 cycles, the delay was 18 cycles in all nine rounds on seed 1, the test checks that it does not vary, and every round follows the rule (old epoch and kept number at 0 and 1 cycles, new epoch and no kept number at 2 and 3).
+- Goodput with errors at the 1 us loop has little margin. Seed 1 of top_goodput gives 98.10% from A to B, about 0.5 point below what its replays and NAKs account for, and that gap has not been explained. Recovering a loss takes about two loops plus 60 cycles on the lanes (doc/test_plan.rst, Goodput, complete loop), and a full window of 1,024 flits lasts about 950 cycles, so the window starts to hold the TX once the complete loop under errors passes about 420 cycles. With the lane delay forced to 97 cycles, which gives a complete loop of 467 cycles under these errors, goodput with errors was 96.7% (A to B) and 95.9% (B to A) on seed 1. That run is not a committed test. The recovery path has not been shortened.
+- The aligner's cover probe in the testbench sorts lock losses by cause from every decoder verdict, including the stale verdicts of codewords passed before a loss, which the aligner itself ignores. Only coverage sampling is affected.
