@@ -27,5 +27,6 @@ package gfl_tb_pkg;
   `include "gfl_tb_tests_link.svh"
   `include "gfl_tb_tests_health.svh"
   `include "gfl_tb_tests_irq.svh"
+  `include "gfl_tb_tests_restart.svh"
   `include "gfl_tb_tests_range.svh"
 endpackage

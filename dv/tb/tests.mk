@@ -96,6 +96,8 @@ TOP_TESTS += top_nak_period_start
 TOP_TESTS += top_rogue_far_data
 TOP_TESTS += top_lock_loss_bad top_lock_loss_uncorr top_irq_w1c_last_bit
 TOP_TESTS += top_status_epoch_edge top_status_upper_half
+TOP_TESTS += top_restart_rst_one_lane top_restart_rst_all_lanes top_restart_unlock_lost top_restart_tx_en_one_lane \
+	top_restart_tx_en_all_lanes
 
 TESTS += $(TOP_TESTS)
 LONG_TESTS += top_goodput top_goodput_rt1 top_goodput_rt2 top_goodput_mix top_latency top_reinit_errors \
