@@ -741,6 +741,43 @@ the chain. The files are grouped by what their tests check:
        beside DATA in the RX merge, at least two of them refused, every
        flit delivered once, CNT_REINIT, CNT_ACK_ERR, CNT_CRC_ERR and
        CNT_STALE zero
+   * - top_restart_rst_one_lane
+     - 3
+     - MARKER_IVL 1, STATUS_PERIOD 512, one random lane running at both
+       ends and the traffic drained, then LANE_RST of that lane written at
+       both ends in one cycle and cleared 20 to 120 cycles later, so the
+       STATUS that reports the lane unlocked can only travel on a lane the
+       far RX holds in reset
+     - the lane locked again at both ends within six marker periods and
+       3,000 cycles, the link UP and CNT_REINIT zero, then under full
+       traffic LANE_TX_DATA of the lane counting at both ends within 3,048
+       cycles of the far lock, every flit delivered once, counters as the
+       model predicts, zero NAKs and replays
+   * - top_restart_rst_all_lanes
+     - 3
+     - as top_restart_rst_one_lane on eight lanes with LANE_RST 0xFF
+     - as top_restart_rst_one_lane for every lane
+   * - top_restart_unlock_lost
+     - 3
+     - two random lanes a and o, LANE_RST of lane a at both ends, cleared
+       36 to 44 cycles later. In one direction every codeword of lane o
+       that starts within 87 cycles from 36 to 48 cycles before the write
+       carries 40 symbol errors (two or three codewords, below
+       LOSS_UNCORR), and so does every later codeword of lanes a and o
+       carrying a STATUS that shows lane a unlocked, until the far RX has
+       locked it again
+     - as top_restart_rst_one_lane for lane a, and two or three codewords
+       spoiled by the burst
+   * - top_restart_tx_en_one_lane
+     - 3
+     - MARKER_IVL 64, one random lane, LANE_TX_EN cleared at both ends in
+       one cycle and set again 20 to 120 cycles later, so every far RX lane
+       loses lock by its receive rules
+     - as top_restart_rst_one_lane
+   * - top_restart_tx_en_all_lanes
+     - 3
+     - as top_restart_tx_en_one_lane on eight lanes
+     - as top_restart_rst_one_lane for every lane
 
 The ports do not show the cycle in which a flit is taken.
 top_status_epoch_edge therefore lines the INIT and the STATUS up at the RX
@@ -755,6 +792,14 @@ On seed 1 it was 18 cycles in every round.
 top_irq_w1c_last_bit times its writes from two delays it measures itself,
 and the first round, in which irq must fall for exactly one cycle, shows that
 the measured delays hold.
+
+The restart tests expect a lane that stopped running to take DATA again once
+the far RX has locked to its new stream, whichever STATUS that reported it
+unlocked was lost. The far RX sends a STATUS when the lane locks and then
+every STATUS_PERIOD, so the tests allow four periods and 1,000 cycles from
+the first read of the far LANE_LOCK that shows the lane locked. They start
+traffic only after that read, so no DATA is in flight while a lane is
+stopped, and they do not depend on how the transmitter learns of the relock.
 
 The release column gives the release whose feature or target the test
 proves. Every test in the table is in the suite (dv/tb/tests.mk) and runs on
