@@ -104,6 +104,10 @@ class gfl_restart_tests extends gfl_irq_tests;
 
     // Acks of the last flits return on NULL flits within a loop
     env.clocks(600);
+    fork
+      env.write(0, GFL_REG_LANE_IRQ_STATUS, 32'hff_ffff);
+      env.write(1, GFL_REG_LANE_IRQ_STATUS, 32'hff_ffff);
+    join
     env.phase = "restart";
   endtask
 
@@ -125,38 +129,50 @@ class gfl_restart_tests extends gfl_irq_tests;
              req[1].done_cycle);
   endtask
 
-  // Waits until the far RX of each end shows every restarted lane locked,
-  // and logs whether FAR_LANES ever showed one of them unlocked
+  // Waits until every restarted lane has lost lock at both ends, as the
+  // lost-lock bits of LANE_IRQ_STATUS show, and LANE_LOCK shows it locked
+  // again, and logs whether FAR_LANES ever showed one of them unlocked. A far
+  // RX notices a stopped TX lane only some codewords later.
   task wait_relock(bit [7:0] lanes, int timeout, output longint locked_at);
     longint deadline = env.cycle + timeout;
+    bit [31:0] lane_irq[2];
     bit [31:0] lock[2];
     bit [31:0] far[2];
     bit [31:0] status[2];
     bit [31:0] reinit[2];
+    bit [7:0] lost[2];
     far_seen_clear[0] = 8'h00;
     far_seen_clear[1] = 8'h00;
+    lost[0] = 8'h00;
+    lost[1] = 8'h00;
     locked_at = -1;
     while (env.cycle < deadline) begin
       fork
         begin
+          env.read(0, GFL_REG_LANE_IRQ_STATUS, lane_irq[0]);
           env.read(0, GFL_REG_LANE_LOCK, lock[0]);
           env.read(0, GFL_REG_FAR_LANES, far[0]);
         end
         begin
+          env.read(1, GFL_REG_LANE_IRQ_STATUS, lane_irq[1]);
           env.read(1, GFL_REG_LANE_LOCK, lock[1]);
           env.read(1, GFL_REG_FAR_LANES, far[1]);
         end
       join
-      for (int id = 0; id < 2; id++) far_seen_clear[id] |= lanes & ~far[id][7:0];
-      if ((lock[0][7:0] & lanes) == lanes && (lock[1][7:0] & lanes) == lanes) begin
+      for (int id = 0; id < 2; id++) begin
+        far_seen_clear[id] |= lanes & ~far[id][7:0];
+        lost[id] |= lane_irq[id][15:8];
+      end
+      if ((lost[0] & lanes) == lanes && (lost[1] & lanes) == lanes && (lock[0][7:0] & lanes) == lanes &&
+          (lock[1][7:0] & lanes) == lanes) begin
         locked_at = env.cycle;
         break;
       end
-      env.clocks(8);
+      env.clocks(6);
     end
     if (locked_at < 0) begin
-      env.error($sformatf("restarted lanes 0x%02h not locked again within %0d cycles (LANE_LOCK A 0x%02h B 0x%02h)",
-                          lanes, timeout, lock[0][7:0], lock[1][7:0]));
+      env.error($sformatf("restarted lanes 0x%02h not unlocked and locked again within %0d cycles (lost A 0x%02h B 0x%02h, LANE_LOCK A 0x%02h B 0x%02h)",
+                          lanes, timeout, lost[0], lost[1], lock[0][7:0], lock[1][7:0]));
       env.finish();
       $finish;
     end
@@ -225,8 +241,13 @@ class gfl_restart_tests extends gfl_irq_tests;
     expect_no_naks();
   endtask
 
-  function int relock_timeout();
-    return 6 * (34 * env.marker_ivl + 1) + 3000;
+  // An RX lane that was held in lane soft reset hunts from offset 0 and can
+  // miss the first marker of the restarted stream while the beats sent
+  // before it pass, so it may slip through all 160 offsets. One that lost
+  // lock by its receive rules hunts at the offset it had.
+  function int relock_timeout(bit full_hunt);
+    int periods = full_hunt ? 170 : 6;
+    return periods * (34 * env.marker_ivl + 1) * 11 / 10 + 3000;
   endfunction
 
   // TESTS
@@ -240,7 +261,7 @@ class gfl_restart_tests extends gfl_irq_tests;
     restart_setup(lanes, 1, all_lanes ? 1000 : 200);
     $display("INFO LANE_RST 0x%02h at both ends for %0d cycles", lanes, hold);
     write_both_twice(GFL_REG_LANE_RST, lanes, 8'h00, hold);
-    wait_relock(lanes, relock_timeout(), locked_at);
+    wait_relock(lanes, relock_timeout(1'b1), locked_at);
     traffic_after_restart(lanes, locked_at, all_lanes ? 4000 : 600);
   endtask
 
@@ -253,7 +274,7 @@ class gfl_restart_tests extends gfl_irq_tests;
     restart_setup(lanes, 64, all_lanes ? 1000 : 200);
     $display("INFO LANE_TX_EN 0x00 at both ends for %0d cycles, then 0x%02h", hold, lanes);
     write_both_twice(GFL_REG_LANE_TX_EN, 8'h00, lanes, hold);
-    wait_relock(lanes, relock_timeout(), locked_at);
+    wait_relock(lanes, relock_timeout(1'b0), locked_at);
     traffic_after_restart(lanes, locked_at, all_lanes ? 4000 : 600);
   endtask
 
@@ -297,7 +318,7 @@ class gfl_restart_tests extends gfl_irq_tests;
     for (int id = 0; id < 2; id++) req[id] = env.apb[id].post(1'b1, GFL_REG_LANE_RST, 0, access + hold - 1);
     env.apb[0].wait_done(req[0]);
     env.apb[1].wait_done(req[1]);
-    wait_relock(8'(1 << reset_lane), relock_timeout(), locked_at);
+    wait_relock(8'(1 << reset_lane), relock_timeout(1'b1), locked_at);
     hook.armed = 1'b0;
     $display("INFO %0d codewords of lane %0d spoiled by the burst, %0d more carrying STATUS with lane %0d unlocked",
              hook.burst_spoiled, other_lane, hook.status_spoiled, reset_lane);
