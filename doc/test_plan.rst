@@ -748,8 +748,9 @@ the chain. The files are grouped by what their tests check:
        both ends in one cycle and cleared 20 to 120 cycles later, so the
        STATUS that reports the lane unlocked can only travel on a lane the
        far RX holds in reset
-     - the lane locked again at both ends within six marker periods and
-       3,000 cycles, the link UP and CNT_REINIT zero, then under full
+     - the lane's lost-lock bit set at both ends and the lane locked again
+       within a hunt over every offset (170 marker periods and 3,000
+       cycles), the link UP and CNT_REINIT zero, then under full
        traffic LANE_TX_DATA of the lane counting at both ends within 3,048
        cycles of the far lock, every flit delivered once, counters as the
        model predicts, zero NAKs and replays
@@ -772,8 +773,9 @@ the chain. The files are grouped by what their tests check:
      - 3
      - MARKER_IVL 64, one random lane, LANE_TX_EN cleared at both ends in
        one cycle and set again 20 to 120 cycles later, so every far RX lane
-       loses lock by its receive rules
-     - as top_restart_rst_one_lane
+       loses lock by its receive rules and hunts at its own offset
+     - as top_restart_rst_one_lane, with the relock within six marker
+       periods and 3,000 cycles
    * - top_restart_tx_en_all_lanes
      - 3
      - as top_restart_tx_en_one_lane on eight lanes
