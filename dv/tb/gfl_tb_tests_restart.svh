@@ -1,12 +1,12 @@
-// Spoils codewords of one direction whole, 40 symbol errors each: every
-// codeword of one lane that starts within a window, and while armed every
-// codeword on the watched lanes that carries a STATUS with one lane unlocked
+// Spoils codewords whole, 40 symbol errors each: every codeword of one lane
+// that starts within a window, and while armed every codeword on the watched
+// lanes that carries a STATUS showing one of the restarted lanes unlocked
 class gfl_hook_unlock_lost extends gfl_tb_hook;
-  int dir;
+  int dir;  // -1 for both directions
   int burst_lane;
   longint burst_from;
   longint burst_to;
-  int unlocked_lane;
+  bit [7:0] restarted;
   bit [7:0] watched;
   bit armed;
   int burst_spoiled;
@@ -15,7 +15,6 @@ class gfl_hook_unlock_lost extends gfl_tb_hook;
   function new(int dir);
     this.dir = dir;
     burst_lane = -1;
-    unlocked_lane = -1;
   endfunction
 
   static function longint first_beat_cycle(gfl_lane_model lane);
@@ -41,14 +40,15 @@ class gfl_hook_unlock_lost extends gfl_tb_hook;
   virtual function bit want_destroy(gfl_lane_model lane, ref gfl_ref_flit_t flits[$]);
     bit spoil = 1'b0;
     longint start;
-    if (lane.dir != dir) return 1'b0;
+    if (dir >= 0 && lane.dir != dir) return 1'b0;
     start = first_beat_cycle(lane);
     if (lane.lane == burst_lane && start >= burst_from && start < burst_to) begin
       spoil = 1'b1;
       burst_spoiled++;
     end else if (armed && watched[lane.lane]) begin
       foreach (flits[k]) begin
-        if (flits[k].ftype == GFL_TYPE_STATUS && !flits[k].payload[GFL_STATUS_LOCKED_LSB+unlocked_lane]) spoil = 1'b1;
+        bit [7:0] locked = flits[k].payload[GFL_STATUS_LOCKED_LSB+:8];
+        if (flits[k].ftype == GFL_TYPE_STATUS && (locked & restarted) != restarted) spoil = 1'b1;
       end
       if (spoil) status_spoiled++;
     end
@@ -241,6 +241,13 @@ class gfl_restart_tests extends gfl_irq_tests;
     expect_no_naks();
   endtask
 
+  // A STATUS formed before the last relock can still wait in a lane queue,
+  // so the spoils go on until it has left and no DATA shares its codeword
+  task disarm(gfl_hook_unlock_lost hook);
+    env.clocks(300);
+    hook.armed = 1'b0;
+  endtask
+
   // An RX lane that was held in lane soft reset hunts from offset 0 and can
   // miss the first marker of the restarted stream while the beats sent
   // before it pass, so it may slip through all 160 offsets. One that lost
@@ -266,15 +273,25 @@ class gfl_restart_tests extends gfl_irq_tests;
   endtask
 
   // LANE_TX_EN cleared at both ends at once and set again, at MARKER_IVL 64,
-  // so every far RX lane loses lock by its receive rules and relocks slowly
+  // so every far RX lane loses lock by its receive rules and relocks slowly.
+  // Lanes relock at different times, and a STATUS that one end sends between
+  // the relocks can still show a lane unlocked. Every such STATUS is spoiled
+  // in both directions, so neither end sees a restarted lane unlocked.
   task test_restart_tx_en(bit all_lanes);
     bit [7:0] lanes = all_lanes ? 8'hff : 8'(1 << rng.range(0, 7));
     int hold = rng.range(20, 120);
+    gfl_hook_unlock_lost hook = new(-1);
     longint locked_at;
     restart_setup(lanes, 64, all_lanes ? 1000 : 200);
+    env.hook = hook;
+    hook.restarted = lanes;
+    hook.watched = lanes;
+    hook.armed = 1'b1;
     $display("INFO LANE_TX_EN 0x00 at both ends for %0d cycles, then 0x%02h", hold, lanes);
     write_both_twice(GFL_REG_LANE_TX_EN, 8'h00, lanes, hold);
     wait_relock(lanes, relock_timeout(1'b0), locked_at);
+    disarm(hook);
+    $display("INFO %0d codewords carrying STATUS with a restarted lane unlocked spoiled", hook.status_spoiled);
     traffic_after_restart(lanes, locked_at, all_lanes ? 4000 : 600);
   endtask
 
@@ -298,7 +315,7 @@ class gfl_restart_tests extends gfl_irq_tests;
     restart_setup(lanes, 1, 300);
     env.hook = hook;
     hook.burst_lane = other_lane;
-    hook.unlocked_lane = reset_lane;
+    hook.restarted = 8'(1 << reset_lane);
     hook.watched = lanes;
 
     // Burst, then the write whose access cycle comes lead cycles after its start
@@ -319,7 +336,7 @@ class gfl_restart_tests extends gfl_irq_tests;
     env.apb[0].wait_done(req[0]);
     env.apb[1].wait_done(req[1]);
     wait_relock(8'(1 << reset_lane), relock_timeout(1'b1), locked_at);
-    hook.armed = 1'b0;
+    disarm(hook);
     $display("INFO %0d codewords of lane %0d spoiled by the burst, %0d more carrying STATUS with lane %0d unlocked",
              hook.burst_spoiled, other_lane, hook.status_spoiled, reset_lane);
     if (hook.burst_spoiled < 2 || hook.burst_spoiled > 3) begin
