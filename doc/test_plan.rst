@@ -766,14 +766,16 @@ the chain. The files are grouped by what their tests check:
        carries 40 symbol errors (two or three codewords, below
        LOSS_UNCORR), and so does every later codeword of lanes a and o
        carrying a STATUS that shows lane a unlocked, until the far RX has
-       locked it again
+       locked it again and 300 cycles more
      - as top_restart_rst_one_lane for lane a, and two or three codewords
        spoiled by the burst
    * - top_restart_tx_en_one_lane
      - 3
      - MARKER_IVL 64, one random lane, LANE_TX_EN cleared at both ends in
        one cycle and set again 20 to 120 cycles later, so every far RX lane
-       loses lock by its receive rules and hunts at its own offset
+       loses lock by its receive rules and hunts at its own offset. Every
+       codeword carrying a STATUS that shows the lane unlocked is spoiled in
+       both directions until 300 cycles after the relock
      - as top_restart_rst_one_lane, with the relock within six marker
        periods and 3,000 cycles
    * - top_restart_tx_en_all_lanes
@@ -802,6 +804,8 @@ every STATUS_PERIOD, so the tests allow four periods and 1,000 cycles from
 the first read of the far LANE_LOCK that shows the lane locked. They start
 traffic only after that read, so no DATA is in flight while a lane is
 stopped, and they do not depend on how the transmitter learns of the relock.
+A STATUS spoiled by these tests never shares a codeword with DATA, so no
+flit is lost, and the model expects no NAK and no replay.
 
 The release column gives the release whose feature or target the test
 proves. Every test in the table is in the suite (dv/tb/tests.mk) and runs on
