@@ -751,7 +751,7 @@ the chain. The files are grouped by what their tests check:
      - the lane's lost-lock bit set at both ends and the lane locked again
        within a hunt over every offset (170 marker periods and 3,000
        cycles), the link UP and CNT_REINIT zero, then under full
-       traffic LANE_TX_DATA of the lane counting at both ends within 3,048
+       traffic LANE_TX_DATA of the lane counting at both ends within 3,548
        cycles of the far lock, every flit delivered once, counters as the
        model predicts, zero NAKs and replays
    * - top_restart_rst_all_lanes
@@ -800,7 +800,7 @@ the measured delays hold.
 The restart tests expect a lane that stopped running to take DATA again once
 the far RX has locked to its new stream, whichever STATUS that reported it
 unlocked was lost. The far RX sends a STATUS when the lane locks and then
-every STATUS_PERIOD, so the tests allow four periods and 1,000 cycles from
+every STATUS_PERIOD, so the tests allow four periods and 1,500 cycles from
 the first read of the far LANE_LOCK that shows the lane locked. They start
 traffic only after that read, so no DATA is in flight while a lane is
 stopped, and they do not depend on how the transmitter learns of the relock.

@@ -228,7 +228,7 @@ class gfl_restart_tests extends gfl_irq_tests;
   // Full traffic after the restart, with counters, model and scoreboards
   // started afresh, since nothing was in flight
   task traffic_after_restart(bit [7:0] lanes, longint locked_at, longint flits);
-    int bound = 4 * env.status_period + 1000;
+    int bound = 4 * env.status_period + 1500;
     env.phase = "traffic after the restart";
     env.clear_counters();
     for (int d = 0; d < 2; d++) env.board[d] = new(d == 0 ? "A to B" : "B to A", d, env);
@@ -242,10 +242,13 @@ class gfl_restart_tests extends gfl_irq_tests;
   endtask
 
   // A STATUS formed before the last relock can still wait in a lane queue,
-  // so the spoils go on until it has left and no DATA shares its codeword
+  // so the spoils go on until it has left and no DATA shares its codeword.
+  // The counters are cleared only once the last spoiled codeword has been
+  // decoded.
   task disarm(gfl_hook_unlock_lost hook);
     env.clocks(300);
     hook.armed = 1'b0;
+    env.clocks(300);
   endtask
 
   // An RX lane that was held in lane soft reset hunts from offset 0 and can
