@@ -138,8 +138,10 @@ delivered ack, G, every P and the highest peer ack at 4095, every bitmap,
 timer, queue and pipeline stage empty. A unit accepts nothing from its
 neighbours while lc_flush is high, and a read already issued to a RAM is
 discarded. gfl_spray ignores lc_init_send and lc_status_send meanwhile, and a
-slot formed meanwhile is an INIT with the new epoch, no valid echo and mark
-4095. The RX lane queues of
+slot formed meanwhile is an INIT with the new epoch, no valid echo, mark 4095
+and ack 4095. The slot stage forces both to 4095 under lc_flush, because G and
+the delivered ack only reach 4095 at the edge after the flush rises. The RX
+lane queues of
 gfl_rx_extract are not emptied, but every flit classified while lc_flush is
 high is dropped. The RX client beat held by the resequencer stays, as the
 interface specification describes.
@@ -189,6 +191,16 @@ The aligner takes every verdict (dec_valid & dec_last) with dec_uncorr and the
 lane field's codeword count for the uncorrectable-run and count loss rules,
 and ignores verdicts while it is not locked.
 
+A correcting codeword leaves the decoder 107 cycles after its last beat, so
+verdicts of codewords passed before a loss of lock can still arrive after a
+relock one marker period later. The aligner counts the codewords in the decoder (inflight,
+from the last beat in to the verdict, at most six), and at a loss of lock
+copies that count to stale_cnt. While stale_cnt is not zero every verdict is
+stale and counts it down. al_cw_stale, registered beside it, is high while the
+next verdict is stale. Stale verdicts drive none of the loss rules, the
+expected count or, through al_cw_stale, the health window and lane ID of
+gfl_rx_health. Their flits are still delivered.
+
 Resequencer writes (gfl_rx_extract to gfl_reseq)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -232,8 +244,13 @@ lc_peer_epoch or lc_peer_epoch_valid changes, and while lc_lanes_idle is high,
 which gfl_link_ctrl raises once no RX lane has been locked for INIT_GUARD + 1
 cycles. The comparison is a 16-bit subtraction beside the CRC check, so it adds
 one AND to the take path.
+ex_far_relock holds the lock counts of the same STATUS, four bits per far lane
+ID, and ex_far_relock_valid is set once a STATUS has passed since the last
+flush. A flush clears both.
 ex_local_locked and ex_local_healthy are our RX masks indexed by the far TX
 lane ID received in each lane field, for our outgoing STATUS.
+ex_local_relock counts the rises of each bit of ex_local_locked mod 16, and
+goes out in every STATUS beside the masks.
 
 NAK requests (gfl_rx_extract to gfl_spray)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -283,11 +300,17 @@ NAKs go to the replay lanes, and to any running far-locked lane only when no
 lane with LANE_DATA_EN 1 is far-locked, so a lane being removed stops taking
 NAKs with its DATA.
 
-A lane that stops is marked as waiting for relock. The mark clears in the
-first cycle in which ex_far_locked shows the lane unlocked, and while it is set
-the lane counts as not far-locked for DATA and NAK. The far RX can still report
-a quickly restarted lane locked from before the stop, and flits placed on it
-then would be lost. INIT and STATUS are not held back.
+A lane that stops is marked as waiting for relock (relock_wait_q), and while
+the mark is set the lane counts as not far-locked for DATA and NAK. While the
+lane is stopped, gfl_spray_dispatch copies the lane's far lock count from
+ex_far_relock into a held count, with ex_far_relock_valid as its valid bit.
+The mark clears once the lane runs and ex_far_locked shows it locked with a
+count other than the held one, or with the held count not valid, and a flush
+clears every mark. The far RX can report a quickly restarted lane locked from
+before the stop, and only a lock it gained after the stop changes the count.
+The compare feeds the mark's flop alone, so the eligibility path is unchanged
+and a released lane is eligible a cycle after the mark clears. INIT and
+STATUS are not held back.
 
 Link control signals
 ~~~~~~~~~~~~~~~~~~~~
@@ -297,9 +320,9 @@ with lc_peer_epoch_valid is the stored peer epoch. lc_init_send pulses for one
 cycle to queue one INIT on every running lane, with lc_epoch,
 lc_init_echo_valid, lc_init_echo_epoch and lc_init_sender_up sampled at the
 pulse. lc_status_send pulses only in UP, to queue one STATUS on every running
-lane with lc_status_num, ex_local_locked and ex_local_healthy sampled at the
-pulse. It pulses every STATUS_PERIOD cycles and whenever either local mask
-changes. lc_status_num counts the STATUS flits of the session from 0 and
+lane with lc_status_num, ex_local_locked, ex_local_healthy and
+ex_local_relock sampled at the pulse. It pulses every STATUS_PERIOD cycles
+and whenever either local mask changes. lc_status_num counts the STATUS flits of the session from 0 and
 restarts at every flush and at the step to UP. The header
 epoch of every NULL and control flit is lc_epoch at the slot stage, which
 equals the sampled one because a flush empties the lane queues.
@@ -740,6 +763,8 @@ Each lane takes, in this order of priority:
 * al_locked low: the window is held restarted, and with al_ev_lock_loss the
   run restarts and the bit clears. Codewords that the decoder still sends
   after a loss of lock therefore count in no window.
+* al_cw_stale high: the verdict is of a codeword passed before the last loss
+  of lock and is ignored, even when the lane has relocked.
 * a verdict: a codeword that makes the window bad clears the bit and the run,
   the one that ends the window included. A window that ends clean adds one to
   the run and sets the bit once the run reaches HEALTH_CLEAN.
@@ -759,10 +784,13 @@ change. healthy_q also follows al_locked one cycle late, so at a loss of lock
 LOCAL_LANES falls a cycle after LANE_LOCK. The healthy mask by far lane ID
 takes healthy_q ANDed with al_locked, so both masks drop the lane in the cycle
 after LANE_LOCK falls and no STATUS reports a lane healthy and not locked.
+The lock count of each far lane ID steps at the edge that raises its bit of
+ex_local_locked, so it changes only with the mask, and the STATUS that link
+control queues on that change carries both.
 
 id_q and its valid bit id_valid_q are loaded together by the first correctable
-codeword of a locked lane whose valid bit is low, and the valid bit clears
-while the lane is unlocked. Later lane fields are ignored, because no CRC
+codeword of a locked lane whose valid bit is low and whose verdict is not
+stale, and the valid bit clears while the lane is unlocked. Later lane fields are ignored, because no CRC
 covers them and a miscorrected codeword would otherwise move the lane ID and
 both masks.
 

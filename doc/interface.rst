@@ -304,6 +304,10 @@ Payload bit p is flit bit p + 32. Payload bits not listed are sent 0.
    * - STATUS
      - [31:16]
      - STATUS number, mod 65536 (INIT and STATUS flits)
+   * - STATUS
+     - [63:32]
+     - lock counts, bits [35+4j:32+4j] count mod 16 the rises of bit j of
+       the locked mask since the sender's rst_n (Restarted lanes)
    * - INIT
      - [1:0]
      - sender's epoch, equal to the header epoch
@@ -458,8 +462,9 @@ cycle 0 as the first cycle in which it runs. pma_tx_data is zero up to cycle
 codeword count 0, follows it.
 
 A lane that stops running does so at once. In the first cycle with the lane
-stopped pma_tx_data still shows the previous beat, and a strobe in that cycle
-takes it. From the next cycle pma_tx_data is zero and the framer keeps no
+stopped, pma_tx_data shows the beat the lane would have offered had it kept
+running (after a strobe in the cycle before, the next beat of the stream), and
+a strobe in that cycle takes it. From the next cycle pma_tx_data is zero and the framer keeps no
 state. rst_n zeroes pma_tx_data at once. The codeword in progress is cut, and
 the far RX loses lock because the zero stream decodes as a clean codeword whose
 count breaks the count rule. Flits queued for the lane or already handed to its
@@ -491,12 +496,12 @@ written into the queues as follows.
   same lanes as replays, or to any running far-locked lane when no lane with
   LANE_DATA_EN 1 is far-locked, so clearing LANE_DATA_EN also stops NAKs on a
   lane that is about to be removed.
-* Every NAK is placed twice, on two different lanes when two can take it, so
-  that one uncorrectable codeword does not cost a second NAK round.
-* A lane that has stopped running takes no DATA and no NAK again until
-  FAR_LANES has shown it unlocked and then locked. A far RX that has not yet
-  noticed the stop still reports the lane locked, and flits placed on the
-  restarted lane before it relocks would be lost.
+* Every NAK is placed twice, on two different lanes whenever another lane may
+  carry NAKs when the second copy is placed, so that one uncorrectable
+  codeword does not cost a second NAK round.
+* A lane that has stopped running takes no DATA and no NAK again until a
+  STATUS shows that the far RX has locked it since the stop (Restarted
+  lanes).
 * INIT and STATUS go on every running lane.
 * A lane never sends two flits of one kind in consecutive slots, where the
   kinds are DATA of each bank (seq[1:0]) and NAK. A flit that would follow
@@ -506,6 +511,51 @@ written into the queues as follows.
   Slot alternation). A queued INIT also never follows a queued INIT, but the
   INIT a side in INIT forms in an empty slot can, because the RX merge pairs
   INIT flits.
+
+Restarted lanes
+~~~~~~~~~~~~~~~
+
+A far RX that has not yet noticed that a TX lane stopped still reports the
+lane locked to the old stream, and flits placed on the restarted lane before
+the far RX relocks would be lost. The STATUS that reports the loss of lock
+cannot be relied on, because it is sent once and can be lost in one
+uncorrectable codeword, at an RX lane of ours in reset or hunting (a lane
+soft reset resets both halves of the lane), or for want of a running TX lane
+when the far end has stopped all of its own.
+
+Every STATUS therefore carries a lock count for each far lane ID j, which
+counts mod 16 the rises of bit j of the sender's locked mask since its
+rst_n. A re-initialization leaves the counts alone. A count steps in the
+cycle its mask bit rises, so a STATUS that shows a lane locked carries the
+count of that lock, and every later STATUS repeats it until the next lock.
+
+We keep the lock counts of the STATUS that FAR_LANES was last taken from,
+with a valid bit that sets when a STATUS passes the STATUS number rule. A
+flush clears the counts and the valid bit with FAR_LANES. For each TX lane l
+we also keep a wait bit and a held count with a valid bit of its own:
+
+* In every cycle in which lane l is not running, the held count and its
+  valid bit take the kept count of lane l and the kept valid bit.
+* The wait bit sets when lane l stops running.
+* The wait bit clears after a cycle in which lane l runs, FAR_LANES shows it
+  locked and either the held count is not valid or the kept count differs
+  from it.
+* A flush clears every wait bit.
+
+A lane whose wait bit is set counts as not far-locked for DATA and NAK. When
+the wait bit clears after cycle c, the lane can take DATA and NAK from cycle
+c+2. INIT and STATUS are not held back.
+
+The first STATUS taken after the far RX has locked the restarted stream
+releases the lane, whichever earlier STATUS was lost, because its count is
+one past that of the far RX's last lock of the old stream, the newest count
+an earlier STATUS can carry. A STATUS formed before the stop and received
+while the lane is still stopped only moves the held count. Two cases remain. A STATUS formed before the far RX noticed the stop, received
+after the restart, releases the lane early when it reports a lock of the old
+stream that no STATUS taken before had shown, and the flits placed on the
+lane until the far RX relocks are then lost and replayed. A lane is held
+until the next far lock when the far RX locked it a multiple of 16 times
+between the held STATUS and the one that shows the new lock.
 
 Adding and removing a lane
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -523,10 +573,11 @@ To add TX lane l:
    reports it in its next STATUS, which it sends at once because its lock mask
    changed.
 4. FAR_LANES bit l sets at this end, and new DATA is placed on lane l from
-   the next cycle. LANE_TX_DATA of lane l starts to count. Replays and NAKs
-   follow once the far healthy bit sets, which for a lane the far RX had
-   locked before takes HEALTH_CLEAN health windows of the far RX (Lane ID
-   and health).
+   the next cycle, or from the cycle after that when the lane has stopped
+   since the last flush (Restarted lanes). LANE_TX_DATA of lane l starts to
+   count. Replays and NAKs follow once the far healthy bit sets, which for
+   a lane the far RX had locked before takes HEALTH_CLEAN health windows of
+   the far RX (Lane ID and health).
 
 To remove TX lane l:
 
@@ -553,8 +604,9 @@ Receive
 
 After rst_n or a lane soft reset, a receive lane hunts from offset 0. At each
 offset it checks exactly 34N+1 valid beats for the marker, where N is the
-marker interval, and then slips one bit, so a hunt over all 160 offsets can
-take 160 marker periods. After a match it expects the next marker exactly one
+marker interval, and then slips one bit. A slip, a failed confirmation and a
+loss of lock each drop the beat received in their cycle, so offset o is
+reached after o(34N+1) to o(34N+2) valid beats. After a match it expects the next marker exactly one
 period later. It locks after LOCK_GOOD consecutive markers at the expected
 place, counting the first match, and a failed confirmation restarts the hunt at
 the same offset. A locked lane drops markers and passes codewords to its
@@ -570,8 +622,13 @@ A locked lane loses lock on any of these:
 The first correctable codeword after lock sets the expected count, and every
 later codeword, uncorrectable ones included, advances it by one mod 4096. A
 lane that loses lock counts one in LANE_CNT_LOCK_LOSS and hunts again from the
-same offset. A lane soft reset or rst_n unlocks the lane from the next cycle
-without counting a lock loss.
+same offset. The loss rules, the expected count, the lane ID and the health
+window take only codewords passed to the decoder in the current lock. A
+codeword still in the decoder at a loss of lock counts in none of them, even
+when it leaves after the lane has relocked, but its flits are delivered as
+those of a locked lane. A lane soft reset unlocks the lane from the second
+cycle after the access cycle of the write that sets its LANE_RST bit, and
+rst_n unlocks it while asserted, neither counting a lock loss.
 
 Every codeword of a locked lane is decoded. The decoder finds the error locator
 by Berlekamp-Massey, and a codeword is uncorrectable when the locator degree L
@@ -583,7 +640,10 @@ LANE_CNT_UNCORR and its five flits are dropped. A word with more than 15 errors
 can be miscorrected, as with galois, and the CRC then catches its flits.
 
 A good flit is one from a locked lane, in a codeword not flagged
-uncorrectable, whose CRC matches. Flits that fail the CRC are dropped and
+uncorrectable, whose CRC matches. A codeword passed to the decoder while its
+lane was locked counts as from a locked lane, so the flits of the codeword
+that breaks the count rule, and of codewords still in the decoder when the
+lane loses lock, are taken. Flits that fail the CRC are dropped and
 counted in CNT_CRC_ERR in every link state, except a flit whose 1024 bits are
 all zero, which is dropped without a count. No framer sends such a flit,
 because the CRC of an all-zero header and payload is not zero. It is what a
@@ -622,12 +682,12 @@ either. A lane is healthy while it is locked and its health bit is set:
 
 A bad window restarts the run of clean windows from zero. A loss of lock and a
 lane soft reset restart the window and the run, so a lane that relocks counts
-HEALTH_CLEAN clean windows before it is healthy again. A codeword that leaves
-the decoder while its lane is unlocked (one still in the decoder when the lane
-lost lock) is counted in the lane counters and can raise UNCORR, but it counts
-in no health window. rst_n restarts the window and sets the bit, so every lane
-is healthy from its first lock after rst_n. When a window ends in the codeword
-that makes it bad, it counts as bad.
+HEALTH_CLEAN clean windows before it is healthy again. A codeword that was
+still in the decoder when the lane lost lock is counted in the lane counters
+and can raise UNCORR, but it counts in no health window. rst_n restarts the
+window and sets the bit, so every lane is healthy from its first lock after
+rst_n. When a window ends in the codeword that makes it bad, it counts as
+bad.
 
 LOCAL_LANES changes in the cycle after the first cycle in which
 LANE_CNT_CODEWORDS reads a count that includes the codeword that makes a
@@ -1112,13 +1172,14 @@ STATUS was lost. Its reset value of 4096 cycles keeps STATUS to about 0.35% of
 an NRZ lane (1.4% at 1024 cycles, which left all-NRZ lane sets too close to
 the goodput target). Each STATUS carries a 16-bit number, 0 for
 the first after entering UP and one more for each later STATUS. The copies of
-one STATUS on different lanes carry the same number and masks. A change of
-LANE_LOCK or LOCAL_LANES in cycle c starts a STATUS in cycle c+1, and every
-STATUS copy written into a lane queue from cycle c+3 on carries the new masks.
-A copy written in cycle c+1 or c+2 carries the old masks, even when its number
-was taken after the change. A copy still waiting to be written into a lane
-queue when the next STATUS is due is replaced by the next one, and copies
-already in a queue go out as they are, with the mark they took when written.
+one STATUS on different lanes carry the same number, masks and lock counts.
+A change of LANE_LOCK or LOCAL_LANES in cycle c starts a STATUS in cycle c+1,
+and every STATUS copy written into a lane queue from cycle c+3 on carries the
+new masks and lock counts. A copy written in cycle c+1 or c+2 carries the old
+ones, even when its number was taken after the change. A copy still waiting
+to be written into a lane queue when the next STATUS is due is replaced by
+the next one, and copies already in a queue go out as they are, with the mark
+they took when written.
 
 A side that is not UP therefore sends no flit from which its peer takes a mark
 or an ack, only INIT. Its G and its delivered ack
@@ -1356,8 +1417,11 @@ the ack timeout fires. A replay is the stored flit with the replay flag set,
 so its sequence number, payload and epoch are those of its first
 transmission. Replays are placed ahead of new DATA, on the lanes given under
 Transmit, so a number is never held back for the lane it was lost on. Every
-replay is placed twice, on two different lanes when two can take it, and the
-far RX drops the later copy as a duplicate. One uncorrectable codeword in 200
+replay is placed twice and the far RX drops the later copy as a duplicate.
+Both copies are offered in the same cycle. They go to two different lanes
+when two lanes that may carry replays can take a flit of the replay's bank in
+that cycle, and otherwise the second copy goes to the next lane that can take
+it, which may be the lane of the first. One uncorrectable codeword in 200
 per lane then costs a second NAK round for about one loss in 4,000 rather
 than one in 40, and a second round stalls the window for more than a loop.
 
@@ -1435,7 +1499,8 @@ A re-initialization flushes:
   with RAM reads in flight cancelled,
 * G, every P, the NAK request state, the lost set and the NAK timers,
 * the resequencer occupancy,
-* the far lane status (FAR_LANES) and the last STATUS number taken,
+* the far lane status (FAR_LANES), the far lock counts, the last STATUS
+  number taken and the wait bits of restarted lanes,
 * the stored peer epoch with its valid bit, a pending INIT answer and both
   guard timers.
 
@@ -1546,7 +1611,10 @@ Requests that meet
      - each is judged by the STATUS number rule against the last STATUS
        taken before that cycle, and FAR_LANES takes the newer of those that
        pass, the second in merge order (higher slot, then higher lane) when
-       their numbers are equal
+       their numbers are equal. Which STATUS flits that reach the ports a
+       few cycles apart are judged in one cycle is not specified. The two
+       outcomes differ only when the numbers are 32768 or more apart, which
+       a correct sender never sends
    * - Lane loses lock in the cycle its health window ends
      - the window restarts without counting as clean, the lost-lock bit is
        set, and the health-changed bit is set when the lane was healthy

@@ -11,6 +11,7 @@ module gfl_rx_health #(
     cfg_health_clean,
     al_locked,
     al_ev_lock_loss,
+    al_cw_stale,
     dec_valid,
     dec_last,
     dec_uncorr,
@@ -19,7 +20,8 @@ module gfl_rx_health #(
     ex_lane_healthy,
     ex_lane_id,
     ex_local_locked,
-    ex_local_healthy
+    ex_local_healthy,
+    ex_local_relock
 );
 
   `include "gfl_defs.vh"
@@ -42,6 +44,7 @@ module gfl_rx_health #(
   input wire [GFL_HEALTH_CLEAN_W-1:0] cfg_health_clean;
   input wire [NL-1:0] al_locked;
   input wire [NL-1:0] al_ev_lock_loss;
+  input wire [NL-1:0] al_cw_stale;
   input wire [NL-1:0] dec_valid;
   input wire [NL-1:0] dec_last;
   input wire [NL-1:0] dec_uncorr;
@@ -54,6 +57,7 @@ module gfl_rx_health #(
   output wire [NL*GFL_LANE_W-1:0] ex_lane_id;
   output wire [GFL_STATUS_MASK_W-1:0] ex_local_locked;
   output wire [GFL_STATUS_MASK_W-1:0] ex_local_healthy;
+  output wire [GFL_STATUS_RELOCKS_W-1:0] ex_local_relock;  // locks gained per far lane ID
 
   wire [COUNT_W-1:0] uncorr_limit = {{(COUNT_W - UNCORR_LIMIT_W) {1'b0}}, cfg_health_uncorr};
   wire [CORR_W:0] corr_limit = {1'b0, cfg_health_corr};
@@ -74,7 +78,8 @@ module gfl_rx_health #(
       reg [RUN_W-1:0] run_q;  // clean windows in a row
 
       // WINDOW STEP
-      wire codeword_done = dec_valid[lane_index] && dec_last[lane_index];
+      wire codeword_done = dec_valid[lane_index] && dec_last[lane_index] &&
+          !al_cw_stale[lane_index];
       wire [CORR_COUNT_W-1:0] corr_count = dec_corr_count[lane_index*CORR_COUNT_W+:CORR_COUNT_W];
       wire [CORR_W:0] corr_next = {1'b0, corr_q} + {{(CORR_W + 1 - CORR_COUNT_W) {1'b0}}, corr_count};
       wire [COUNT_W-1:0] uncorr_next = uncorr_q + {{(COUNT_W - 1) {1'b0}}, dec_uncorr[lane_index]};
@@ -84,8 +89,9 @@ module gfl_rx_health #(
       wire run_done = (run_next >= clean_limit);
 
       // WINDOW AND HEALTH BIT
-      // The window is held restarted while the lane is unlocked, so codewords
-      // still leaving the decoder after a loss of lock count in no window.
+      // The window is held restarted while the lane is unlocked, and the
+      // aligner flags codewords passed to the decoder before the last loss of
+      // lock, so no codeword of an earlier lock counts in a window.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           codewords_q          <= {COUNT_W{1'b0}};
@@ -191,6 +197,26 @@ module gfl_rx_health #(
       local_healthy_q <= healthy_by_id;
     end
   end
+
+  // LOCK COUNTS BY FAR LANE ID
+  // A count steps with the locked mask bit, so every STATUS carries the
+  // count of the lock its mask shows.
+  genvar id_index;
+  generate
+    for (id_index = 0; id_index < GFL_STATUS_MASK_W; id_index = id_index + 1) begin : g_relock
+      reg [GFL_STATUS_RELOCK_W-1:0] relock_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          relock_q <= {GFL_STATUS_RELOCK_W{1'b0}};
+        end else if (locked_by_id[id_index] && !local_locked_q[id_index]) begin
+          relock_q <= relock_q + 1'b1;
+        end
+      end
+
+      assign ex_local_relock[id_index*GFL_STATUS_RELOCK_W+:GFL_STATUS_RELOCK_W] = relock_q;
+    end
+  endgenerate
 
   // OUTPUTS
   assign ex_lane_healthy  = healthy_q;

@@ -8,7 +8,8 @@ module gfl_rx_health_checker #(
     parameter int CORR_COUNT_W = 4,
     parameter int LANE_W = 3,
     parameter int FIELD_W = 20,
-    parameter int MASK_W = 8
+    parameter int MASK_W = 8,
+    parameter int RELOCK_W = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,6 +20,7 @@ module gfl_rx_health_checker #(
     input logic [CLEAN_W-1:0] cfg_health_clean,
     input logic [NUM_LANES-1:0] al_locked,
     input logic [NUM_LANES-1:0] al_ev_lock_loss,
+    input logic [NUM_LANES-1:0] al_cw_stale,
     input logic [NUM_LANES-1:0] dec_valid,
     input logic [NUM_LANES-1:0] dec_last,
     input logic [NUM_LANES-1:0] dec_uncorr,
@@ -29,12 +31,13 @@ module gfl_rx_health_checker #(
     input logic [NUM_LANES-1:0] id_valid_q,
     input logic [NUM_LANES*LANE_W-1:0] ex_lane_id,
     input logic [MASK_W-1:0] ex_local_locked,
-    input logic [MASK_W-1:0] ex_local_healthy
+    input logic [MASK_W-1:0] ex_local_healthy,
+    input logic [MASK_W*RELOCK_W-1:0] ex_local_relock
 );
 
   // WINDOW MODEL
-  // Codewords that leave the decoder while the lane is unlocked count in no
-  // window, as in the unit.
+  // Codewords that leave the decoder while the lane is unlocked, or that the
+  // aligner flags as passed before the last loss of lock, count in no window.
   int codewords[NUM_LANES];
   int corrected[NUM_LANES];
   int uncorrectable[NUM_LANES];
@@ -54,7 +57,7 @@ module gfl_rx_health_checker #(
     window_length = (cfg_health_window == '0) ? 1 : int'(cfg_health_window);
     clean_needed  = (cfg_health_clean == '0) ? 1 : int'(cfg_health_clean);
     for (int l = 0; l < NUM_LANES; l++) begin
-      done[l] = dec_valid[l] && dec_last[l] && al_locked[l] && !cfg_lane_rst[l];
+      done[l] = dec_valid[l] && dec_last[l] && !al_cw_stale[l] && al_locked[l] && !cfg_lane_rst[l];
       turns_bad[l] = done[l] && (corrected[l] + int'(dec_corr_count[l*CORR_COUNT_W+:CORR_COUNT_W]) > int'(cfg_health_corr) ||
                                  uncorrectable[l] + int'(dec_uncorr[l]) > int'(cfg_health_uncorr));
       window_end[l] = done[l] && codewords[l] + 1 >= window_length;
@@ -107,7 +110,8 @@ module gfl_rx_health_checker #(
     for (int l = 0; l < NUM_LANES; l++) begin
       lane_id[l]  = ex_lane_id[l*LANE_W+:LANE_W];
       field_id[l] = dec_lane_field[l*FIELD_W+:LANE_W];
-      id_load[l]  = dec_valid[l] && dec_last[l] && !dec_uncorr[l] && al_locked[l] && !id_valid_q[l];
+      id_load[l]  = dec_valid[l] && dec_last[l] && !al_cw_stale[l] && !dec_uncorr[l] && al_locked[l] &&
+                    !id_valid_q[l];
     end
   end
 
@@ -180,6 +184,33 @@ module gfl_rx_health_checker #(
         "far lane ID healthy and not locked, masks %02h %02h", ex_local_healthy, ex_local_locked
     );
 
+  // LOCK COUNTS
+  // A far lane ID's count steps by one in the cycle its locked mask bit rises
+  // and holds otherwise, so a STATUS never shows a lock without its count.
+  genvar id;
+  generate
+    for (id = 0; id < MASK_W; id++) begin : g_relock
+      wire [RELOCK_W-1:0] count = ex_local_relock[id*RELOCK_W+:RELOCK_W];
+      logic [RELOCK_W-1:0] count_q;
+      logic locked_q;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          count_q  <= '0;
+          locked_q <= 1'b0;
+        end else begin
+          count_q  <= count;
+          locked_q <= ex_local_locked[id];
+        end
+      end
+
+      a_relock_count :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          count == count_q + RELOCK_W'(ex_local_locked[id] && !locked_q))
+      else $error("far lane ID %0d lock count %0d, was %0d", id, count, count_q);
+    end
+  endgenerate
+
 endmodule
 
 bind gfl_rx_health gfl_rx_health_checker #(
@@ -191,5 +222,6 @@ bind gfl_rx_health gfl_rx_health_checker #(
     .CORR_COUNT_W(GFL_CORR_COUNT_W),
     .LANE_W(GFL_LANE_W),
     .FIELD_W(GFL_LF_W),
-    .MASK_W(GFL_STATUS_MASK_W)
+    .MASK_W(GFL_STATUS_MASK_W),
+    .RELOCK_W(GFL_STATUS_RELOCK_W)
 ) u_chk (.*);

@@ -8,6 +8,7 @@ module gfl_spray_checker #(
     input wire                   lc_reinit_next,
     input wire                   cfg_link_rst_set,
     input wire                   lc_link_up,
+    input wire [            1:0] lc_epoch,
     input wire                   lc_init_send,
     input wire                   s_axis_tvalid,
     input wire                   s_axis_tready,
@@ -19,6 +20,8 @@ module gfl_spray_checker #(
     input wire [  NUM_LANES-1:0] cfg_lane_rst,
     input wire [            7:0] ex_far_locked,
     input wire [            7:0] ex_far_healthy,
+    input wire [           31:0] ex_far_relock,
+    input wire                   ex_far_relock_valid,
     input wire [            1:0] sp_rb_wr_valid,
     input wire [           23:0] sp_rb_wr_seq,
     input wire [           11:0] sp_next_seq,
@@ -218,6 +221,36 @@ module gfl_spray_checker #(
     else $error("lane %0d formed a slot of type %0d in INIT", lane, sp_slot_flit[lane*1024+24+:3]);
   end
 
+  // A slot formed while DOWN is an INIT with the new epoch, no echo, not UP,
+  // and mark and ack 4095, from the first cycle of the flush on.
+  logic [NL-1:0] slot_in_down_q;
+  logic [   1:0] down_epoch_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_in_down_q <= '0;
+    end else begin
+      slot_in_down_q <= slot_req_p & {NL{lc_flush}};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    down_epoch_q <= lc_epoch;
+  end
+
+  for (genvar lane = 0; lane < NL; lane++) begin : g_down_slot
+    wire [1023:0] flit = sp_slot_flit[lane*1024+:1024];
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        slot_in_down_q[lane] |-> sp_slot_valid[lane] && flit[26:24] == 3'd4 && flit[29:28] == down_epoch_q
+        && flit[33:32] == down_epoch_q && !flit[34] && !flit[37])
+    else $error("lane %0d formed a slot while DOWN that is not a fresh INIT", lane);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        slot_in_down_q[lane] |-> flit[11:0] == 12'd4095 && flit[23:12] == 12'd4095)
+    else $error("lane %0d INIT formed while DOWN carries mark %0d and ack %0d", lane, flit[11:0], flit[23:12]);
+  end
+
   assert property (@(posedge clk) disable iff (!rst_n) write_status != '0 |-> lc_link_up)
   else $error("STATUS queued outside UP");
 
@@ -247,8 +280,11 @@ module gfl_spray_checker #(
   logic [NL-1:0] locked_p;
   logic [NL-1:0] healthy_p;
   logic [NL-1:0] data_en_p;
-  logic [NL-1:0] unseen_q;  // stopped lanes whose far lock bit has not been low since
+  logic [NL-1:0] unseen_q;  // stopped lanes the far RX has not been seen to lock again
   logic [NL-1:0] unseen_p;
+  logic [3:0] held[NL];  // far lock count while the lane was last stopped
+  logic [NL-1:0] held_known;
+  logic [NL-1:0] far_newer;
 
   wire  [NL-1:0] running_now = cfg_lane_tx_en & ~cfg_lane_rst;
 
@@ -260,11 +296,29 @@ module gfl_spray_checker #(
     unseen_p  <= unseen_q;
   end
 
+  always_comb begin
+    for (int l = 0; l < NL; l++) begin
+      far_newer[l] = ex_far_locked[l] && (!held_known[l] || ex_far_relock[4*l+:4] != held[l]);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       unseen_q <= '0;
+      held_known <= '0;
+      for (int l = 0; l < NL; l++) held[l] <= '0;
     end else begin
-      unseen_q <= (unseen_q | (running_p & ~running_now)) & ex_far_locked[NL-1:0];
+      if (lc_flush) begin
+        unseen_q <= '0;
+      end else begin
+        unseen_q <= (unseen_q & ~(running_now & far_newer)) | (running_p & ~running_now);
+      end
+      for (int l = 0; l < NL; l++) begin
+        if (!running_now[l]) begin
+          held[l] <= ex_far_relock[4*l+:4];
+          held_known[l] <= ex_far_relock_valid;
+        end
+      end
     end
   end
 
@@ -305,10 +359,10 @@ module gfl_spray_checker #(
       ##1 (|new_rule) |-> (write_nak & ~data_en_p) == '0)
   else $error("NAK on lanes %b, off the far-locked data lanes %b", write_nak, new_rule);
 
-  // A restarted lane waits for its far lock bit to go low and high again
+  // A restarted lane waits for a far lock newer than the one held while it was stopped
   assert property (@(posedge clk) disable iff (!rst_n)
       ##1 ((data_write | write_nak) & unseen_p) == '0)
-  else $error("DATA or NAK on lanes %b before a far unlock", data_write | write_nak);
+  else $error("DATA or NAK on lanes %b before a far relock", data_write | write_nak);
 
   // NAK COPIES
   // Every accepted NAK request is written exactly twice. The copies share a

@@ -61,7 +61,7 @@ endclass
 // UP and idle. Once the far RX has locked to the restarted stream, every
 // restarted lane must take DATA again under full traffic, and every flit
 // must be delivered once and in order.
-class gfl_restart_tests extends gfl_irq_tests;
+class gfl_restart_tests extends gfl_lockloss_tests;
   bit [7:0] far_seen_clear[2];  // restarted lanes FAR_LANES read as unlocked
 
   function new(gfl_tb_env env);

@@ -18,6 +18,7 @@ module tb_gls_rx_health;
   reg [GFL_HEALTH_CLEAN_W-1:0] cfg_health_clean;
   reg [NUM_LANES-1:0] al_locked;
   reg [NUM_LANES-1:0] al_ev_lock_loss;
+  reg [NUM_LANES-1:0] al_cw_stale;
   reg [NUM_LANES-1:0] dec_valid;
   reg [NUM_LANES-1:0] dec_last;
   reg [NUM_LANES-1:0] dec_uncorr;
@@ -29,6 +30,7 @@ module tb_gls_rx_health;
   wire [NUM_LANES*GFL_LANE_W-1:0] ex_lane_id;
   wire [GFL_STATUS_MASK_W-1:0] ex_local_locked;
   wire [GFL_STATUS_MASK_W-1:0] ex_local_healthy;
+  wire [GFL_STATUS_RELOCKS_W-1:0] ex_local_relock;
 
   // The netlist is synthesized at the default of eight lanes and has no parameter
   gfl_rx_health u_dut (
@@ -41,6 +43,7 @@ module tb_gls_rx_health;
       .cfg_health_clean (cfg_health_clean),
       .al_locked        (al_locked),
       .al_ev_lock_loss  (al_ev_lock_loss),
+      .al_cw_stale      (al_cw_stale),
       .dec_valid        (dec_valid),
       .dec_last         (dec_last),
       .dec_uncorr       (dec_uncorr),
@@ -49,11 +52,12 @@ module tb_gls_rx_health;
       .ex_lane_healthy  (ex_lane_healthy),
       .ex_lane_id       (ex_lane_id),
       .ex_local_locked  (ex_local_locked),
-      .ex_local_healthy (ex_local_healthy)
+      .ex_local_healthy (ex_local_healthy),
+      .ex_local_relock  (ex_local_relock)
   );
 
-  wire [NUM_LANES*(1+GFL_LANE_W)+2*GFL_STATUS_MASK_W-1:0] outputs_all = {
-    ex_lane_healthy, ex_lane_id, ex_local_locked, ex_local_healthy
+  wire [NUM_LANES*(1+GFL_LANE_W)+2*GFL_STATUS_MASK_W+GFL_STATUS_RELOCKS_W-1:0] outputs_all = {
+    ex_lane_healthy, ex_lane_id, ex_local_locked, ex_local_healthy, ex_local_relock
   };
 
   task check_known;
@@ -78,6 +82,7 @@ module tb_gls_rx_health;
       end
       al_ev_lock_loss = al_locked & ~locked_next;
       al_locked = locked_next;
+      al_cw_stale = ({$random(seed)} % 8) == 0 ? $random(seed) : {NUM_LANES{1'b0}};
       cfg_lane_rst = ({$random(seed)} % 53) == 0 ? $random(seed) : {NUM_LANES{1'b0}};
       dec_valid = $random(seed);
       dec_last = $random(seed);
@@ -98,6 +103,7 @@ module tb_gls_rx_health;
     cfg_health_clean = 2;
     al_locked = {NUM_LANES{1'b0}};
     al_ev_lock_loss = {NUM_LANES{1'b0}};
+    al_cw_stale = {NUM_LANES{1'b0}};
     dec_valid = {NUM_LANES{1'b0}};
     dec_last = {NUM_LANES{1'b0}};
     dec_uncorr = {NUM_LANES{1'b0}};
