@@ -784,6 +784,47 @@ the chain. The files are grouped by what their tests check:
      - no bound assertion, B's lane losing lock and locking again and A's
        FAR_LANES bit back after every round, every lane locked at the end,
        every flit delivered once, CNT_REINIT and CNT_STALE zero
+   * - top_restart_rst_one_lane
+     - 3
+     - MARKER_IVL 1, STATUS_PERIOD 512, one random lane running at both
+       ends and the traffic drained, then LANE_RST of that lane written at
+       both ends in one cycle and cleared 20 to 120 cycles later, so the
+       STATUS that reports the lane unlocked can only travel on a lane the
+       far RX holds in reset
+     - the lane's lost-lock bit set at both ends and the lane locked again
+       within a hunt over every offset (170 marker periods and 3,000
+       cycles), the link UP and CNT_REINIT zero, then under full
+       traffic LANE_TX_DATA of the lane counting at both ends within 3,548
+       cycles of the far lock, every flit delivered once, counters as the
+       model predicts, zero NAKs and replays
+   * - top_restart_rst_all_lanes
+     - 3
+     - as top_restart_rst_one_lane on eight lanes with LANE_RST 0xFF
+     - as top_restart_rst_one_lane for every lane
+   * - top_restart_unlock_lost
+     - 3
+     - two random lanes a and o, LANE_RST of lane a at both ends, cleared
+       36 to 44 cycles later. In one direction every codeword of lane o
+       that starts within 87 cycles from 36 to 48 cycles before the write
+       carries 40 symbol errors (two or three codewords, below
+       LOSS_UNCORR), and so does every later codeword of lanes a and o
+       carrying a STATUS that shows lane a unlocked, until the far RX has
+       locked it again and 300 cycles more
+     - as top_restart_rst_one_lane for lane a, and two or three codewords
+       spoiled by the burst
+   * - top_restart_tx_en_one_lane
+     - 3
+     - MARKER_IVL 64, one random lane, LANE_TX_EN cleared at both ends in
+       one cycle and set again 20 to 120 cycles later, so every far RX lane
+       loses lock by its receive rules and hunts at its own offset. Every
+       codeword carrying a STATUS that shows the lane unlocked is spoiled in
+       both directions until 300 cycles after the relock
+     - as top_restart_rst_one_lane, with the relock within six marker
+       periods and 3,000 cycles
+   * - top_restart_tx_en_all_lanes
+     - 3
+     - as top_restart_tx_en_one_lane on eight lanes
+     - as top_restart_rst_one_lane for every lane
 
 The ports do not show the cycle in which a flit is taken.
 top_status_epoch_edge therefore lines the INIT and the STATUS up at the RX
@@ -806,6 +847,16 @@ top_lane_rst_pulse runs a lane for at least 2 cycles between two pulses,
 because through one APB port the write that sets LANE_RST again has its setup
 cycle no earlier than the cycle after the access cycle of the write that
 cleared it.
+
+The restart tests expect a lane that stopped running to take DATA again once
+the far RX has locked to its new stream, whichever STATUS that reported it
+unlocked was lost. The far RX sends a STATUS when the lane locks and then
+every STATUS_PERIOD, so the tests allow four periods and 1,500 cycles from
+the first read of the far LANE_LOCK that shows the lane locked. They start
+traffic only after that read, so no DATA is in flight while a lane is
+stopped, and they do not depend on how the transmitter learns of the relock.
+A STATUS spoiled by these tests never shares a codeword with DATA, so no
+flit is lost, and the model expects no NAK and no replay.
 
 The release column gives the release whose feature or target the test
 proves. Every test in the table is in the suite (dv/tb/tests.mk) and runs on
