@@ -547,15 +547,16 @@ the wait bit clears after cycle c, the lane can take DATA and NAK from cycle
 c+2. INIT and STATUS are not held back.
 
 The first STATUS taken after the far RX has locked the restarted stream
-releases the lane, whichever earlier STATUS was lost, because its count is
-one past that of the far RX's last lock of the old stream, the newest count
-an earlier STATUS can carry. A STATUS formed before the stop and received
-while the lane is still stopped only moves the held count. Two cases remain. A STATUS formed before the far RX noticed the stop, received
-after the restart, releases the lane early when it reports a lock of the old
-stream that no STATUS taken before had shown, and the flits placed on the
-lane until the far RX relocks are then lost and replayed. A lane is held
-until the next far lock when the far RX locked it a multiple of 16 times
-between the held STATUS and the one that shows the new lock.
+releases the lane, whichever earlier STATUS was lost, because its count is one
+past that of the far RX's last lock of the old stream, the newest count an
+earlier STATUS can carry. A STATUS formed before the stop and received while
+the lane is still stopped only moves the held count. Two cases remain. A
+STATUS formed before the far RX noticed the stop, received after the restart,
+releases the lane early when it reports a lock of the old stream that no
+STATUS taken before had shown, and the flits placed on the lane until the far
+RX relocks are then lost and replayed. A lane is held until the next far lock
+when the far RX locked it a multiple of 16 times between the held STATUS and
+the one that shows the new lock.
 
 Adding and removing a lane
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
