@@ -46,7 +46,7 @@ export ADDER_MAP_FILE =
 
 # Two shallow arrays are flops by design and no macro has their shape: the
 # sprayer's ingress buffer (8 flits, two writes and four reads a cycle) and the
-# extractor's lane queues (8 flits each). Arrays up to 8192 bits are let through
+# extractor's lane queues (2 flits each). Arrays up to 8192 bits are let through
 # as flops. The RAMs proper sit behind the macro wrappers, so a wrapper that
 # fails to map is still refused.
 export SYNTH_MEMORY_MAX_BITS = 8192
@@ -117,6 +117,12 @@ ifneq ($(SYN_DIE_SIDE_$(SYN_UNIT)),)
 endif
 
 # TIMING REPAIR
+# Input delays count from the unit's earliest flop once the clock tree is
+# built, so syn/post_cts.tcl sets them then and runs the repair that the flow
+# would run at that point.
+export POST_CTS_TCL = $(SYN_ROOT)/syn/post_cts.tcl
+export SKIP_CTS_REPAIR_TIMING = 1
+
 # Hold is repaired with a 20 ps margin, because the repair works on estimated
 # parasitics and the final check on parasitics extracted from the routes.
 export HOLD_SLACK_MARGIN ?= 20
