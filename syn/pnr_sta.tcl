@@ -128,3 +128,12 @@ puts $report "\nSECTION design rules"
 close $report
 report_check_types -max_slew -max_capacitance -max_fanout -violators \
   >> $out_dir/timing.rpt
+
+# CLOCK LATENCY
+# The earliest flop of each corner against the reference of the input delays
+foreach corner {WC BC} {
+  set report [open $out_dir/timing.rpt a]
+  puts $report "\nSECTION clock latency $corner"
+  close $report
+  report_clock_latency -scenes $corner -digits 1 >> $out_dir/timing.rpt
+}
