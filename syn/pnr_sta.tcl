@@ -16,6 +16,13 @@ write_spef $out_dir/$unit.spef
 file delete $unit.totCap
 read_spef $out_dir/$unit.spef
 
+# INPUT REFERENCE
+# The routed clock tree can make another flop the earliest, so the input
+# delays are moved to the earliest flop on the extracted parasitics.
+source [file join [file dirname [info script]] port_delays.tcl]
+set reference [gfl_earliest_clock_pin]
+gfl_port_delays [get_clocks core_clock] $reference
+
 # SIZE
 # Fill, tap and other physical-only cells are left out of the cell count
 set block [ord::get_db_block]
@@ -134,6 +141,7 @@ report_check_types -max_slew -max_capacitance -max_fanout -violators \
 foreach corner {WC BC} {
   set report [open $out_dir/timing.rpt a]
   puts $report "\nSECTION clock latency $corner"
+  puts $report "Input delays count from [get_full_name $reference]"
   close $report
   report_clock_latency -scenes $corner -digits 1 >> $out_dir/timing.rpt
 }

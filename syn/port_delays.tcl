@@ -1,6 +1,3 @@
-# Port delays of a unit, set by syn/constraint.sdc with the clock port as
-# reference and again after clock tree synthesis (syn/post_cts.tcl) with the
-# clock pin of the unit's earliest flop.
 proc gfl_port_delays { clock reference } {
   set io_max [expr { [get_property $clock period] * 0.2 }]
   set in_min 20
@@ -20,4 +17,27 @@ proc gfl_port_delays { clock reference } {
   set_output_delay -min $out_min -clock $clock [all_outputs]
   set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
   set_load 3.9 [all_outputs]
+}
+
+# The clock arrival of each flop is its earliest over both corners, which is
+# the fast corner, where hold is tightest
+proc gfl_earliest_clock_pin { } {
+  set reference ""
+  set earliest ""
+  foreach pin [all_registers -clock_pins] {
+    set arrival [get_property $pin arrival_min_rise]
+    if { ![string is double -strict $arrival] } {
+      continue
+    }
+    if { $reference == "" || $arrival < $earliest } {
+      set reference $pin
+      set earliest $arrival
+    }
+  }
+  if { $reference == "" } {
+    error "no flop has a clock arrival, so the input delays have no reference"
+  }
+  puts [format "Input delays count from %s, clock arrival %.1f ps" \
+    [get_full_name $reference] $earliest]
+  return $reference
 }
