@@ -220,27 +220,41 @@ input delay, because inside gfl_top it is the flop output of gfl_reset_sync.
 Recovery and removal are therefore checked on every reset pin. Only the
 asynchronous rst_n of gfl_top keeps a false path.
 
+The minimum input delay of 20 ps counts from the clock of the unit's earliest
+flop, and each hold and removal check counts the clock of its own flop, so a
+flop later in the unit's clock tree gets its extra hold margin in the unit's
+layout. The layouts assume a skew budget of 20 ps between units. gfl_top must
+clock the earliest flop of every unit and its own reset synchronizer within
+20 ps of each other at both corners (syn/README.rst, Settings). The earliest
+flop and the clock latency range of each corner are at the end of a unit's
+timing report.
+
 | unit | cells | unrouted | DRC | WC setup | WC hold | WC recovery | WC removal | BC setup | BC hold | BC recovery | BC removal | peak memory | wall time | target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| gfl_link_ctrl | 1,480 | 0 | 0 | 1514.3 | 34.9 | 1879.1 | 24.4 | 1893.1 | 25.3 | 2071.3 | 20.7 | 1.3 GB | 15 min | `make pnr-gfl_link_ctrl` |
+| gfl_link_ctrl | 1,480 | 0 | 0 | 1517.1 | 34.1 | 1880.1 | 23.7 | 1895.8 | 24.6 | 2072.1 | 20.0 | 1.3 GB | 4 min | `make pnr-gfl_link_ctrl` |
 | gfl_align | 9,790 | 0 | 0 | 906.0 | 43.5 | 1962.4 | 55.9 | 1683.5 | 26.2 | 2103.0 | 29.5 | 4.0 GB | 142 min | `make pnr-gfl_align` |
 | gfl_regs | 14,913 | 0 | 0 | 1075.3 | 24.7 | 1523.2 | 35.6 | 1697.1 | 19.9 | 1842.8 | 31.9 | 6.2 GB | 118 min | `make pnr-gfl_regs` |
 | gfl_rs_syndrome | 11,708 | 0 | 0 | 1291.3 | 36.9 | 1775.1 | 33.8 | 1772.6 | 24.3 | 1966.4 | 31.8 | 6.1 GB | 40 min | `make pnr-gfl_rs_syndrome` |
 | gfl_rs_ribm | 24,938 | 0 | 0 | 1479.9 | 43.6 | 2153.4 | 42.1 | 1863.4 | 28.8 | 2190.7 | 27.7 | 8.7 GB | 115 min | `make pnr-gfl_rs_ribm` |
-| gfl_rs_roots | 7,062 | 0 | 0 | 1574.8 | 40.3 | 2160.7 | 37.7 | 1888.1 | 26.4 | 2193.4 | 24.2 | 3.9 GB | 60 min | `make pnr-gfl_rs_roots` |
+| gfl_rs_roots | 7,077 | 0 | 0 | 1578.2 | 62.3 | 2129.0 | 69.9 | 1888.7 | 34.8 | 2182.3 | 36.7 | 3.5 GB | 17 min | `make pnr-gfl_rs_roots` |
 | gfl_rx_lane | 14,368 | 0 | 0 | 443.5 | 50.6 | 2133.2 | 54.2 | 1363.7 | 30.0 | 2182.0 | 31.6 | 6.5 GB | 113 min | `make pnr-gfl_rx_lane` |
 | gfl_rx_health | 5,477 | 0 | 0 | 1271.2 | 46.3 | 1884.9 | 28.3 | 1798.0 | 29.0 | 2042.1 | 21.5 | 2.8 GB | 17 min | `make pnr-gfl_rx_health` |
-| gfl_reseq_release | 412 | 0 | 0 | 1131.9 | 38.7 | 2042.5 | 31.2 | 1424.6 | 27.4 | 2153.0 | 22.4 | 1.2 GB | 6 min | `make pnr-gfl_reseq_release` |
+| gfl_reseq_release | 412 | 0 | 0 | 1132.7 | 36.9 | 2043.4 | 30.5 | 1425.4 | 26.1 | 2154.1 | 21.8 | 1.1 GB | 2 min | `make pnr-gfl_reseq_release` |
 
 Every row comes from a complete `make pnr-<unit>` run from a clean start.
-The rows of gfl_regs, gfl_rs_ribm, gfl_rx_lane and gfl_reseq_release ran on
-the release RTL with two threads (PNR_CORES=2), beside two or three other layout
-runs, testbench builds and CI runs (a load average of 10 to 35), which is why
-a run of 14,000 cells took nearly two hours. gfl_rx_health also ran on the
-release RTL, on a quieter machine with three threads. gfl_link_ctrl ran on
-the third release's RTL with two threads, and its RTL has since changed only
-in the name of a port width. gfl_align, gfl_rs_syndrome and gfl_rs_roots ran
-with two or three threads on RTL whose logic has not changed since. The
+The rows of gfl_link_ctrl, gfl_rs_roots and gfl_reseq_release come from
+runs under the present SDC on the release RTL, with two threads
+(PNR_CORES=2) beside one other layout run and testbench builds (a load
+average of 5 to 14). The rows of gfl_align, gfl_regs, gfl_rs_syndrome,
+gfl_rs_ribm, gfl_rx_lane and gfl_rx_health come from runs under the earlier
+SDC, which counted each input from the clock of the first flop that the
+input reached, and those units have not been laid out under the present SDC.
+gfl_regs, gfl_rs_ribm and gfl_rx_lane ran on the release RTL with two
+threads, beside two or three other layout runs, testbench builds and CI
+runs (a load average of 10 to 35), which is why a run of 14,000 cells took
+nearly two hours. gfl_rx_health also ran on the release RTL, on a quieter
+machine with three threads. gfl_align and gfl_rs_syndrome ran with two or
+three threads on RTL whose logic has not changed since. The
 ports of gfl_align now have named widths, and a Yosys equivalence run
 (equiv_make and equiv_induct) of its RTL before and after that change proved
 all 1,681 points. The script of that run is not in the repository.
