@@ -1,3 +1,4 @@
+# PORT DELAYS
 proc gfl_port_delays { clock reference } {
   set io_max [expr { [get_property $clock period] * 0.2 }]
   set in_min 20
@@ -19,8 +20,9 @@ proc gfl_port_delays { clock reference } {
   set_load 3.9 [all_outputs]
 }
 
-# The clock arrival of each flop is its earliest over both corners, which is
-# the fast corner, where hold is tightest
+# EARLIEST FLOP
+# The clock arrival of each flop is taken as its earliest over both corners,
+# which is the fast corner, where hold is tightest.
 proc gfl_earliest_clock_pin { } {
   set reference ""
   set earliest ""
