@@ -360,9 +360,9 @@ when they were laid out. `make gls-gfl_regs`, `make gls-gfl_rs_ribm` and
 `make gls-gfl_rs_roots`, `make gls-gfl_rx_health` and
 `make gls-gfl_reseq_release` on those of the layouts under the present SDC.
 A netlist run must end on the same PASS line as its RTL run, with the same
-counts and output signature. The reset
-testbenches of the sub-blocks not yet laid out pass on their synthesis
-netlists (syn/README.rst, Gate-level check).
+counts and output signature. The reset testbenches of the sub-blocks not yet
+laid out pass on their synthesis netlists (syn/README.rst, Gate-level
+check).
 
 The synthesized gfl_rs_syndrome netlist used to leave one syndrome
 bit unknown for the whole first codeword, where the RTL gave known values.
