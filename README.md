@@ -244,16 +244,15 @@ timing report.
 Every row comes from a complete `make pnr-<unit>` run from a clean start.
 The rows of gfl_link_ctrl, gfl_align, gfl_regs, gfl_rs_syndrome,
 gfl_rs_roots, gfl_rx_health and gfl_reseq_release come from runs under the
-present SDC,
-with two threads (PNR_CORES=2) beside one other layout run and testbench
-builds (a load average of 5 to 14). gfl_align and gfl_rx_health ran on their
-RTL before the stale verdict mark (al_cw_stale) was added, and the others on
-the release RTL. The rows of gfl_rs_ribm and gfl_rx_lane come from runs
-under the earlier SDC, which counted each input from the clock of the
-first flop that the input reached, and those units have not been laid out
-under the present SDC. They ran on the release RTL with two threads, beside
-two or three other layout runs, testbench builds and CI runs (a load average
-of 10 to 35), which is why a run of 14,000 cells took nearly two hours.
+present SDC, with two threads (PNR_CORES=2) beside one other layout run and
+testbench builds (a load average of 5 to 14). gfl_align and gfl_rx_health
+ran on their RTL before the stale verdict mark (al_cw_stale) was added, and
+the others on the release RTL. The rows of gfl_rs_ribm and gfl_rx_lane come
+from runs under the earlier SDC, which counted each input from the clock of
+the first flop that the input reached, and those units have not been laid
+out under the present SDC. They ran on the release RTL with two threads,
+beside two or three other layout runs, testbench builds and CI runs (a load
+average of 10 to 35), which is why a run of 14,000 cells took nearly two hours.
 
 gfl_regs ran on the release RTL (gfl_regs with gfl_regs_events and its
 gfl_regs_counter instances) with two threads and the dense pin settings of
