@@ -419,7 +419,6 @@ checked which delays those arcs get at BC.
 - The link model is searched to a depth of 20 rules, not exhaustively, and checks no liveness. The replay pipeline model leaves out the output queue, stale acks and the ack timer's count (doc/protocol_model.rst).
 - Mutants M13 (aligner), M32 (sprayer) and M26 (registers) survive their tests and are waived. M26 and M32 are proved equivalent by eqy on the present RTL (make mutants-eqy, not in CI). With JOBS=2 on a machine loaded by other builds, M26 took 174 s on the split register file (gfl_regs with gfl_regs_events) and M32 took 4,667 s in its last run, because its gfl_spray_ctrl now splits into 12,248 partitions after the INIT fill of empty slots. M13 is waived as equivalent by reasoning only.
 - M21 (a first NAK period one cycle longer after a flush) survived its first table test. The specification now places the start and end of the first NAK period after rst_n and after a re-initialization (doc/interface.rst, NAK flits), and top_nak_period_start, now the row's table test, checks them at B through NAK_PERIOD writes timed from those starts. make mutants kills the row there, on the RX NAK checker's a_nak_due_requested, and dv/mutants/known_survivors.tsv is empty. The other rows that survived their first table tests (M04, M24, M27, M31, M34) are now killed by their table tests alone, as doc/test_plan.rst (Mutants) lists. Mutants M06, M07, M20, M23 and M28 left the table because their lines were rewritten.
-- The sub-blocks of gfl_reseq and gfl_replay have been checked unevenly. The first split of gfl_reseq, with its read stage, output buffer and client beat in one block, passed make lint, make elab, the reseq_window and reseq_data proofs and eight top-level tests on seed 1 (top_goodput, top_traffic_pam4x8, top_random_errors, top_one_bank_8lanes, top_seq_wrap_replay, top_cover_init_reorder, top_rx_queue_stress, top_backpressure_long), with the goodput figures of Measured results. The slicing of that block and the split of gfl_replay have passed make lint, make elab and the reseq_window, reseq_data, replay and replay_nak proofs, and the testbench with its bound checkers elaborates on them, but no top-level test has run on them yet. The mutant rows M05, M08, M22 and M24 now point at the sub-block files and hold their text there, and have not been run since the move.
 - The decoder's formal proof is bounded at depth 28 at 5-beat codewords, which spans the first codeword's passage at the latency bound with four more queued behind it, but not the second codeword's latency bound or a correcting codeword that follows a correcting one.
 - Each proof of make formal has a 600 s limit. With two jobs on a machine at a load of about 12 the target took 98 s and its longest proof (rs_dec) 57 s, but a run on a machine at a load of 15 to 20 had link_ctrl at 461 s, where a quieter run took 6 s, so a proof can still time out and fail the target on a busy machine.
 - The replay buffer's proof leaves the NAK record scan open and proves the candidate check before a read against the holdoff bits as the unit holds them, but not how those bits are set, cleared and rotated, nor any ack timeout rule. The record queue and scan are proven apart (replay_nak) with free O, N and holdoff bits. The replay proof checks a replay's data against the flit written for its number only while that number has been written once since the flush (Test plan, Formal proofs).
