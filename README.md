@@ -113,8 +113,8 @@ test, Verilator 5.052), except where the row says otherwise.
 | goodput after B's driver removes A's degraded lane 6 on the health interrupt, against the seven remaining PAM4 lanes, over 6,000 cycles from 3,000 cycles after A's FAR_LANES shows the lane unlocked, no errors in that window (seed 1, outside a .ci/run) | within 2% | 99.89% (A to B), against 99.78% on eight lanes before the lane degraded | make test (top_health_remove_on_irq) |
 | decoder, last beat in to first beat out, clean codeword | none | 3 cycles | make test (rs_dec_order) |
 | decoder, the same for a codeword that needs correction | none | 74 cycles | make test (rs_dec_order) |
-| tests | all pass | 120 passed, 0 failed, no known failure | make test (in .ci/run) |
-| .ci/run on a clean clone, 8 cores, empty HOME | half an hour and under 150 CPU-minutes | 54 minutes 3 s wall, 121.3 CPU-minutes user and 2.6 system, on six cores for its first 44 minutes beside a two-core CI run and a layout run, then on eight: 120 tests passed, no known failure, mutants 35 killed and 3 waived (schema build 1,535 s), formal 8 of 8, coverage passed. The CPU time is met, the wall time is not measured on a free machine, and the two-core run before the sub-block splits took less CPU (45 minutes 35 s, 79.2 CPU-minutes), see Known issues | .ci/run |
+| tests | all pass | 130 passed, 0 failed, no known failure | make test (in .ci/run) |
+| .ci/run on a clean clone, 8 cores, empty HOME | half an hour and under 150 CPU-minutes | 13 minutes 5 s wall, 45.7 CPU-minutes user and 1.4 system, beside one layout run: 130 tests passed, no known failure, mutants 35 killed and 3 waived, formal 8 of 8, coverage passed (lines 1163 of 1163, branches 576 of 582, cover points 339 of 339) | .ci/run |
 | the same on two cores (taskset -c 0,1, so JOBS=2), clean clone of the release RTL before its last five tests, empty HOME | well under 120 minutes | 1 hour 28 minutes 8 s wall, 155.6 CPU-minutes user and 2.4 system: 115 tests passed, no known failure, mutants 35 killed and 3 waived (schema build 826 s), formal 8 of 8, coverage passed, with layout runs, a synthesis run and testbench builds on the other six cores. Met, but not well inside the limit, because the load of the shared machine raised the CPU time of the top-level tests about threefold (Known issues). On the commit before the sub-block splits and the counter module the same run took 45 minutes 35 s and 79.2 CPU-minutes | .ci/run under taskset -c 0,1 |
 | the CI targets on two cores (taskset -c 0,1, so JOBS=2) from an empty build folder, on the shared machine at a load of 4 to 7 | well under 120 minutes | 22 min 54 s wall and 43.2 CPU-minutes (41.8 user, 1.4 system): 120 tests passed with the same PASS and MEASURE lines as a make test run, no known failure, mutants 35 killed and 3 waived (schema build 348 s), formal 8 of 8, coverage passed | make lint elab mutants test formal coverage JOBS=2 under taskset -c 0,1 |
 | CPU time of top_traffic_pam4x8 (10,507 cycles), coverage build, seed 1, in one make test run with 2 jobs on a machine at a load of about 10 | reported only | 4.1 s, against 26.4 s before the simulation changes | make test JOBS=2 (top_traffic_pam4x8) |
@@ -123,9 +123,9 @@ test, Verilator 5.052), except where the row says otherwise.
 | CPU time of top_rogue_stale, top_status_forget, top_status_forget_in_init and top_link_down_timeout, coverage build, the same run | reported only | 4 s, 10 s, 7 s and 3 s | make test JOBS=2 (top_rogue_stale, top_status_forget, top_status_forget_in_init, top_link_down_timeout) |
 | CPU time of top_lock_loss_bad, top_lock_loss_uncorr, top_irq_w1c_last_bit, top_status_upper_half and top_status_epoch_edge, coverage build, the same run | reported only | 5 s, 4 s, 4 s, 4 s and 13 s (39,725 cycles). At a load of about 30 the same tests took 9 to 32 s and 107 s, so the load moves these figures by a factor of up to eight (Known issues) | make test JOBS=2 (top_lock_loss_bad, top_lock_loss_uncorr, top_irq_w1c_last_bit, top_status_upper_half, top_status_epoch_edge) |
 | top-level testbench build with coverage, two compiler jobs, on a machine at a load of about 6 | reported only | 4 min 32 s wall and 7.9 CPU-minutes, 1.8 GB peak (the Verilator front end) | make build/tb/Vtb_top TOP_BUILD_JOBS=2 |
-| line and branch coverage of the RTL, block | 90% | lines 1131 of 1131 (100%), branches 566 of 572 (99.0%) | make coverage |
+| line and branch coverage of the RTL, block | 90% | lines 1163 of 1163 (100%), branches 576 of 582 (99.0%) | make coverage |
 | cover points and bins of the test plan | all hit | 339 of 339 | make coverage |
-| formal proofs | all pass | 8 of 8 pass, 7 unbounded (link_ctrl and spray_lane by pdr, reseq_window and reseq_data by k-induction at k=10, spray_ingress, replay and replay_nak at k=4) and rs_dec bounded at depth 28, which spans one 5-beat codeword in, its latency bound of 19 cycles and its 5 beats out with the queue full behind it (doc/test_plan.rst, What is not proven), 259 s of proof time in the .ci/run above | make formal |
+| formal proofs | all pass | 8 of 8 pass, 7 unbounded (link_ctrl and spray_lane by pdr, reseq_window and reseq_data by k-induction at k=10, spray_ingress, replay and replay_nak at k=4) and rs_dec bounded at depth 28, which spans one 5-beat codeword in, its latency bound of 19 cycles and its 5 beats out with the queue full behind it (doc/test_plan.rst, What is not proven), 168 s of proof time in the .ci/run above | make formal |
 | mutants of the FEC units | all killed or waived | 9 killed, 1 waived (M13, by reasoning) | make mutants JOBS=2 |
 | mutants of the units tested at the top level, one schema build | all killed or waived | 26 killed, each by its table test alone (M21 by top_nak_period_start, M38 on seed 1 only by top_status_order, since replaced by top_status_upper_half, doc/test_plan.rst, Choice of tests), 2 proved equivalent by eqy (M26, M32), no survivor | make mutants JOBS=2 |
 | make mutants from an empty build folder, 2 jobs, on a machine at a load of about 12 | reported only | 8 min 57 s wall and 11.5 CPU-minutes, 35 killed and 3 waived. The schema build took 489 s of it, and the schema runs 47 s of wall time and 43 CPU-s | make mutants JOBS=2 |
