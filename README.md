@@ -115,8 +115,7 @@ test, Verilator 5.052), except where the row says otherwise.
 | decoder, the same for a codeword that needs correction | none | 74 cycles | make test (rs_dec_order) |
 | tests | all pass | 130 passed, 0 failed, no known failure | make test (in .ci/run) |
 | .ci/run on a clean clone, 8 cores, empty HOME | half an hour and under 150 CPU-minutes | 13 minutes 5 s wall, 45.7 CPU-minutes user and 1.4 system, beside one layout run: 130 tests passed, no known failure, mutants 35 killed and 3 waived, formal 8 of 8, coverage passed (lines 1163 of 1163, branches 576 of 582, cover points 339 of 339) | .ci/run |
-| the same on two cores (taskset -c 0,1, so JOBS=2), clean clone of the release RTL before its last five tests, empty HOME | well under 120 minutes | 1 hour 28 minutes 8 s wall, 155.6 CPU-minutes user and 2.4 system: 115 tests passed, no known failure, mutants 35 killed and 3 waived (schema build 826 s), formal 8 of 8, coverage passed, with layout runs, a synthesis run and testbench builds on the other six cores. Met, but not well inside the limit, because the load of the shared machine raised the CPU time of the top-level tests about threefold (Known issues). On the commit before the sub-block splits and the counter module the same run took 45 minutes 35 s and 79.2 CPU-minutes | .ci/run under taskset -c 0,1 |
-| the CI targets on two cores (taskset -c 0,1, so JOBS=2) from an empty build folder, on the shared machine at a load of 4 to 7 | well under 120 minutes | 22 min 54 s wall and 43.2 CPU-minutes (41.8 user, 1.4 system): 120 tests passed with the same PASS and MEASURE lines as a make test run, no known failure, mutants 35 killed and 3 waived (schema build 348 s), formal 8 of 8, coverage passed | make lint elab mutants test formal coverage JOBS=2 under taskset -c 0,1 |
+| the same on two cores (taskset -c 0,1, so JOBS=2), clean clone, empty HOME | well under 120 minutes | 21 minutes 42 s wall, 40.5 CPU-minutes user and 1.3 system, beside one layout run on the other cores: 130 tests passed, no known failure, mutants 35 killed and 3 waived, formal 8 of 8, coverage passed. The two-core run of the release RTL took 1 hour 28 minutes beside layout runs, a synthesis run and testbench builds, which raised the CPU time of the top-level tests about threefold (Known issues) | .ci/run under taskset -c 0,1 |
 | CPU time of top_traffic_pam4x8 (10,507 cycles), coverage build, seed 1, in one make test run with 2 jobs on a machine at a load of about 10 | reported only | 4.1 s, against 26.4 s before the simulation changes | make test JOBS=2 (top_traffic_pam4x8) |
 | CPU time of top_goodput (about 221,000 cycles), coverage build, the same run | reported only | 84 s, against 1,686 s of wall time in the CI run before the simulation changes, with the same goodput figures | make test JOBS=2 (top_goodput) |
 | CPU time of top_goodput_rt1, top_goodput_rt2, top_goodput_mix and top_latency, coverage build, the same run | reported only | 58 s, 65 s, 30 s and 32 s | make test JOBS=2 (top_goodput_rt1, top_goodput_rt2, top_goodput_mix, top_latency) |
@@ -423,7 +422,7 @@ checked which delays those arcs get at BC.
 - Each proof of make formal has a 600 s limit. With two jobs on a machine at a load of about 12 the target took 98 s and its longest proof (rs_dec) 57 s, but a run on a machine at a load of 15 to 20 had link_ctrl at 461 s, where a quieter run took 6 s, so a proof can still time out and fail the target on a busy machine.
 - The replay buffer's proof leaves the NAK record scan open and proves the candidate check before a read against the holdoff bits as the unit holds them, but not how those bits are set, cleared and rotated, nor any ack timeout rule. The record queue and scan are proven apart (replay_nak) with free O, N and holdoff bits. The replay proof checks a replay's data against the flit written for its number only while that number has been written once since the flush (Test plan, Formal proofs).
 - Each schema row's test is the candidate that killed it in the least CPU time in one timing run on seed 1 (doc/test_plan.rst, Choice of tests). The candidates were the row's own tests, the 14 top-level tests with the lowest CPU time and five to eight tests of its unit, not the whole suite. The 19 rows killed within 4 s were run on only 9 to 11 of their candidates, the timings are single runs on a machine loaded far beyond its cores, and the FEC units' rows keep their unit tests without a comparison. The schema build is most of the time of make mutants (1,424 of 1,558 s), so the test choice saves CPU time but little wall time.
-- The CPU time of the top-level tests depends on the load of the machine far more than on the RTL. top_goodput took 92 CPU-seconds on the present RTL and 90 s on the commit before the sub-block splits of the sprayer's ingress, the replay buffer and the resequencer and the counter module of gfl_regs_events, run at the same time with the same goodput figures (make top_goodput). It took 146 s in the two-core .ci/run before those changes, and 494 s and 277 s in the two .ci/runs after them, which shared the machine with other work. The splits did not slow the simulation. Verilator inlines every new sub-block into gfl_top, the two models differ by 1% in code size, and a profile of top_traffic_pam4x8 shows no port copies. About 38% of its time goes to the 16 decoders (gfl_rs_dec, which is not inlined) and 39% to the rest of the two gfl_top. The model's code is about 21 MB, so we expect it to slow down most when layout runs and builds share the caches and memory bus, but we have not measured that. Keeping the lane units (gfl_align, gfl_fec_enc, gfl_spray_lane, gfl_rx_lane) out of line made top_goodput 11% slower, and -O2 in place of -O1 for the per-cycle code gained 3% for 9 more CPU-minutes of build, so the build settings are unchanged. The CI targets took 23 minutes on two cores at a lighter load (Measured results).
+- The CPU time of the top-level tests depends on the load of the machine far more than on the RTL. top_goodput took 92 CPU-seconds on the present RTL and 90 s on the commit before the sub-block splits of the sprayer's ingress, the replay buffer and the resequencer and the counter module of gfl_regs_events, run at the same time with the same goodput figures (make top_goodput). It took 146 s in the two-core .ci/run before those changes, and 494 s and 277 s in the two .ci/runs after them, which shared the machine with other work. The splits did not slow the simulation. Verilator inlines every new sub-block into gfl_top, the two models differ by 1% in code size, and a profile of top_traffic_pam4x8 shows no port copies. About 38% of its time goes to the 16 decoders (gfl_rs_dec, which is not inlined) and 39% to the rest of the two gfl_top. The model's code is about 21 MB, so we expect it to slow down most when layout runs and builds share the caches and memory bus, but we have not measured that. Keeping the lane units (gfl_align, gfl_fec_enc, gfl_spray_lane, gfl_rx_lane) out of line made top_goodput 11% slower, and -O2 in place of -O1 for the per-cycle code gained 3% for 9 more CPU-minutes of build, so the build settings are unchanged. .ci/run took 22 minutes on two cores beside one layout run (Measured results).
 - gfl_top at eight lanes is synthesized from unit netlists (`make synth-full`), so nothing is optimized across unit boundaries, and it is timed before placement only. The figures of make synth-full come from the RTL before the last design review fixes and before the sub-block splits of the sprayer's ingress, the replay buffer and the resequencer, and the target was not run again on the release RTL: a run started on it was stopped after 45 minutes, still in the sprayer and extractor, to leave the machine to the CI run.
 - Layout: gfl_link_ctrl, gfl_align, gfl_regs, gfl_rs_syndrome, gfl_rs_ribm, gfl_rs_roots, gfl_rx_lane, gfl_rx_health and gfl_reseq_release are routed and pass, with recovery and removal checked, and make gls passes on each routed netlist. gfl_link_ctrl, gfl_align, gfl_regs, gfl_rs_syndrome, gfl_rs_roots, gfl_rx_lane, gfl_rx_health and gfl_reseq_release ran under the present SDC, which counts the minimum input delays from the earliest flop, gfl_align and gfl_rx_health on their RTL before the stale verdict mark (al_cw_stale). gfl_rs_ribm ran under the earlier SDC, which counted them from the first flop that each input reached, so its hold and removal slacks hold only if every flop that drives one of its inputs gets the clock within about 20 ps of every flop that the input reaches. gfl_fec_enc is a listed miss after two attempts (best 9,933 violations after one detailed routing pass). gfl_reseq_bank, gfl_replay_bank and gfl_spray_ctrl were stopped on their first attempt, and gfl_rs_forney and eleven more sub-blocks of the sprayer, the extractor, the replay buffer and the resequencer have not been laid out, so the layouts cover only part of the block (Layout, What the runs cover). The decoder's own codeword buffer, queue and output stage sit in gfl_rs_dec beside its sub-blocks and have no layout target.
 - `make gls-top` has run with five units as gates (gfl_link_ctrl, gfl_regs, gfl_align, gfl_rs_syndrome and gfl_rs_roots). gfl_spray, gfl_rx_extract, gfl_replay, gfl_reseq, gfl_fec_enc, gfl_rs_ribm and gfl_rs_forney have not yet run as gates in it, although the target swaps them by default. The netlists of gfl_rs_ribm, gfl_rs_forney and gfl_rx_extract are synthesized on the present RTL and all eight libraries are built (gfl_rx_extract at eight lanes in 28 min 49 s at 3.7 GB), but the testbench was not, because the machine seldom had 8 GB of memory free beside the layout runs and the libraries were ready too late for its hour-long build. gfl_spray, gfl_replay, gfl_reseq and gfl_fec_enc were not synthesized for it, because their RTL is being restructured. tb_top fixes eight lanes, so a run at fewer lanes would need a lane parameter in tb_top. The unit wrappers pass inputs to the gates 1 fs late, which orders the library calls after the RTL flops of the same edge and is not a timing check. The two flop cell models are our own (syn/models/asap7_flops.v), because the platform's UDP flops race the RTL in Verilator.
