@@ -105,22 +105,22 @@ Every signal below is synchronous to clk. A signal named after its producer
 (sp\_ from the sprayer, rb\_ from the replay buffer, enc\_, al\_, dec\_, ex\_,
 rs\_, lc\_ and cfg\_) is driven from a register of that unit unless the row
 says otherwise. Every output port of gfl_top is driven from a register as
-well, because layout gives each port its own external delay. Per-lane buses are packed with lane 0 in the low bits. Two-port
-buses (the replay write, replay read, resequencer write and peer ack ports)
-pack port 0 in the low bits, and port 1 is valid only with port 0. On the
-replay write and replay read ports, port 0 holds the older flit. On the
-resequencer write and peer ack ports, port 0 is the merge's first pick, which
-need not be the older.
+well, because layout gives each port its own external delay. Per-lane buses
+are packed with lane 0 in the low bits. Two-port buses (the replay write,
+replay read, resequencer write and peer ack ports) pack port 0 in the low
+bits, and port 1 is valid only with port 0. On the replay write and replay
+read ports, port 0 holds the older flit. On the resequencer write and peer ack
+ports, port 0 is the merge's first pick, which need not be the older.
 
 Flush
 ~~~~~
 
 Link control acts on every cause of a re-initialization one cycle after the
-cause arises. In the cycle between, lc_reinit_next is high and the link
-state, the epochs and the INIT and STATUS requests stay as they are. At the next edge the
-side goes DOWN and lc_flush rises. lc_flush is high for two cycles at every
-re-initialization, and for a link soft reset from the cycle after LINK_CTRL bit
-0 rises until two cycles after it falls.
+cause arises. In the cycle between, lc_reinit_next is high and the link state,
+the epochs and the INIT and STATUS requests stay as they are. At the next edge
+the side goes DOWN and lc_flush rises. lc_flush is high for two cycles at
+every re-initialization, and for a link soft reset from the cycle after
+LINK_CTRL bit 0 rises until two cycles after it falls.
 
 gfl_regs raises cfg_link_rst_set in the access cycle of a write that sets
 LINK_CTRL bit 0, which is the cycle before the bit rises. Link control takes
@@ -179,13 +179,14 @@ and dec_corr_count (symbols corrected, 0 to 15, and 0 for an uncorrectable
 codeword) are held on every beat of a codeword. dec_clean is 1 when all its
 syndromes were zero. Because the verdict is known from beat 0, the extractor
 releases every flit as soon as its own beats are out unless dec_uncorr is set,
-and it does not use dec_clean. dec_lane_field (the corrected 20-bit lane field) is valid
-from beat 32. The decoder runs two Chien passes, one that counts roots and one
-that corrects in output order, so an uncorrectable codeword leaves exactly as
-received. A lane soft reset drops everything in flight. dec_valid leaves
-straight from its flop, so it can still be high in the first cycle of a lane
-soft reset. The extractor, the aligner and the lane counters in gfl_regs give
-cfg_lane_rst priority over it. The extractor never stalls the decoder.
+and it does not use dec_clean. dec_lane_field (the corrected 20-bit lane
+field) is valid from beat 32. The decoder runs two Chien passes, one that
+counts roots and one that corrects in output order, so an uncorrectable
+codeword leaves exactly as received. A lane soft reset drops everything in
+flight. dec_valid leaves straight from its flop, so it can still be high in
+the first cycle of a lane soft reset. The extractor, the aligner and the lane
+counters in gfl_regs give cfg_lane_rst priority over it. The extractor never
+stalls the decoder.
 
 The aligner takes every verdict (dec_valid & dec_last) with dec_uncorr and the
 lane field's codeword count for the uncorrectable-run and count loss rules,
@@ -193,13 +194,13 @@ and ignores verdicts while it is not locked.
 
 A correcting codeword leaves the decoder 107 cycles after its last beat, so
 verdicts of codewords passed before a loss of lock can still arrive after a
-relock one marker period later. The aligner counts the codewords in the decoder (inflight,
-from the last beat in to the verdict, at most six), and at a loss of lock
-copies that count to stale_cnt. While stale_cnt is not zero every verdict is
-stale and counts it down. al_cw_stale, registered beside it, is high while the
-next verdict is stale. Stale verdicts drive none of the loss rules, the
-expected count or, through al_cw_stale, the health window and lane ID of
-gfl_rx_health. Their flits are still delivered.
+relock one marker period later. The aligner counts the codewords in the
+decoder (inflight, from the last beat in to the verdict, at most six), and at
+a loss of lock copies that count to stale_cnt. While stale_cnt is not zero
+every verdict is stale and counts it down. al_cw_stale, registered beside it,
+is high while the next verdict is stale. Stale verdicts drive none of the loss
+rules, the expected count or, through al_cw_stale, the health window and lane
+ID of gfl_rx_health. Their flits are still delivered.
 
 Resequencer writes (gfl_rx_extract to gfl_reseq)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -264,23 +265,23 @@ copies. The next request is taken once the second copy is queued.
 Replay buffer ports (gfl_spray and gfl_replay)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-sp_rb_wr_valid[i] writes sp_rb_wr_flit at sp_rb_wr_seq. Two writes in one cycle
-hold consecutive numbers, so they fall in different banks. gfl_replay takes
-every write. sp_rb_wr_seq and sp_rb_wr_flit are read out of the new-flit
+sp_rb_wr_valid[i] writes sp_rb_wr_flit at sp_rb_wr_seq. Two writes in one
+cycle hold consecutive numbers, so they fall in different banks. gfl_replay
+takes every write. sp_rb_wr_seq and sp_rb_wr_flit are read out of the new-flit
 buffer through a registered pointer, with no other logic after the flops.
 sp_next_seq is G + 1, one past the newest first transmission written into a
-lane queue, so a replay never resends a flit that has not left yet.
-rb_oldest is O, the oldest unacknowledged number. gfl_spray accepts a client beat only when its
-own N and rb_oldest give N - O + 2 <= W.
+lane queue, so a replay never resends a flit that has not left yet. rb_oldest
+is O, the oldest unacknowledged number. gfl_spray accepts a client beat only
+when its own N and rb_oldest give N - O + 2 <= W.
 
 rb_rp_valid[i], sp_rb_rp_ready[i], rb_rp_seq and rb_rp_flit offer replays in
 order, port 0 first. Port 1 is valid only with port 0, and gfl_spray never
 takes port 1 without port 0. gfl_spray works out sp_rb_rp_ready a cycle ahead
 from the lanes that will have room for a replay after the edge and that the
-slot alternation rule lets take the offer's bank (RX lane assembly and
-queues, Slot alternation), so a lane is there for every offer taken. A replay offer, once made, stays until taken or
-until a flush. The flit is returned exactly as written, and the slot stage sets
-the replay flag.
+slot alternation rule lets take the offer's bank (RX lane assembly and queues,
+Slot alternation), so a lane is there for every offer taken. A replay offer,
+once made, stays until taken or until a flush. The flit is returned exactly as
+written, and the slot stage sets the replay flag.
 
 Lane eligibility (gfl_spray)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -320,12 +321,12 @@ with lc_peer_epoch_valid is the stored peer epoch. lc_init_send pulses for one
 cycle to queue one INIT on every running lane, with lc_epoch,
 lc_init_echo_valid, lc_init_echo_epoch and lc_init_sender_up sampled at the
 pulse. lc_status_send pulses only in UP, to queue one STATUS on every running
-lane with lc_status_num, ex_local_locked, ex_local_healthy and
-ex_local_relock sampled at the pulse. It pulses every STATUS_PERIOD cycles
-and whenever either local mask changes. lc_status_num counts the STATUS flits of the session from 0 and
-restarts at every flush and at the step to UP. The header
-epoch of every NULL and control flit is lc_epoch at the slot stage, which
-equals the sampled one because a flush empties the lane queues.
+lane with lc_status_num, ex_local_locked, ex_local_healthy and ex_local_relock
+sampled at the pulse. It pulses every STATUS_PERIOD cycles and whenever either
+local mask changes. lc_status_num counts the STATUS flits of the session from
+0 and restarts at every flush and at the step to UP. The header epoch of every
+NULL and control flit is lc_epoch at the slot stage, which equals the sampled
+one because a flush empties the lane queues.
 
 Out of UP, in DOWN as well as in INIT, a slot stage that finds its lane queue
 empty forms an INIT in place of the NULL. In DOWN its echo is invalid, so the
@@ -790,9 +791,9 @@ control queues on that change carries both.
 
 id_q and its valid bit id_valid_q are loaded together by the first correctable
 codeword of a locked lane whose valid bit is low and whose verdict is not
-stale, and the valid bit clears while the lane is unlocked. Later lane fields are ignored, because no CRC
-covers them and a miscorrected codeword would otherwise move the lane ID and
-both masks.
+stale, and the valid bit clears while the lane is unlocked. Later lane fields
+are ignored, because no CRC covers them and a miscorrected codeword would
+otherwise move the lane ID and both masks.
 
 Interrupts
 ~~~~~~~~~~

@@ -464,13 +464,13 @@ codeword count 0, follows it.
 A lane that stops running does so at once. In the first cycle with the lane
 stopped, pma_tx_data shows the beat the lane would have offered had it kept
 running (after a strobe in the cycle before, the next beat of the stream), and
-a strobe in that cycle takes it. From the next cycle pma_tx_data is zero and the framer keeps no
-state. rst_n zeroes pma_tx_data at once. The codeword in progress is cut, and
-the far RX loses lock because the zero stream decodes as a clean codeword whose
-count breaks the count rule. Flits queued for the lane or already handed to its
-framer are discarded, and DATA among them is recovered by replay. A NAK
-waiting for the lane moves to another lane, and INIT and STATUS waiting for it
-are dropped.
+a strobe in that cycle takes it. From the next cycle pma_tx_data is zero and
+the framer keeps no state. rst_n zeroes pma_tx_data at once. The codeword in
+progress is cut, and the far RX loses lock because the zero stream decodes as
+a clean codeword whose count breaks the count rule. Flits queued for the lane
+or already handed to its framer are discarded, and DATA among them is
+recovered by replay. A NAK waiting for the lane moves to another lane, and
+INIT and STATUS waiting for it are dropped.
 
 Each running lane has a queue of two flits. A slot takes the head of the
 queue. When the queue is empty, the slot is an INIT while the link is DOWN or
@@ -607,11 +607,12 @@ After rst_n or a lane soft reset, a receive lane hunts from offset 0. At each
 offset it checks exactly 34N+1 valid beats for the marker, where N is the
 marker interval, and then slips one bit. A slip, a failed confirmation and a
 loss of lock each drop the beat received in their cycle, so offset o is
-reached after o(34N+1) to o(34N+2) valid beats. After a match it expects the next marker exactly one
-period later. It locks after LOCK_GOOD consecutive markers at the expected
-place, counting the first match, and a failed confirmation restarts the hunt at
-the same offset. A locked lane drops markers and passes codewords to its
-decoder, starting with the codeword after the marker that completed the lock.
+reached after o(34N+1) to o(34N+2) valid beats. After a match it expects the
+next marker exactly one period later. It locks after LOCK_GOOD consecutive
+markers at the expected place, counting the first match, and a failed
+confirmation restarts the hunt at the same offset. A locked lane drops markers
+and passes codewords to its decoder, starting with the codeword after the
+marker that completed the lock.
 
 A locked lane loses lock on any of these:
 
