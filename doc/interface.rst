@@ -305,9 +305,12 @@ Payload bit p is flit bit p + 32. Payload bits not listed are sent 0.
      - [31:16]
      - STATUS number, mod 65536 (INIT and STATUS flits)
    * - STATUS
-     - [63:32]
-     - lock counts, bits [35+4j:32+4j] count mod 16 the rises of bit j of
-       the locked mask since the sender's rst_n (Restarted lanes)
+     - [16j+43:16j+32]
+     - last count of far lane ID j (0 to 7), the codeword count of the last
+       good codeword the sender's RX decoded on that lane (Restarted lanes)
+   * - STATUS
+     - [16j+44]
+     - valid bit of the last count of far lane ID j
    * - INIT
      - [1:0]
      - sender's epoch, equal to the header epoch
@@ -369,8 +372,8 @@ once slot 4 is formed.
      - bit 3+k is 1 when slot k holds DATA or a control flit, 0 for NULL
    * - codeword count
      - [19:8]
-     - +1 per codeword, wraps at 4096, 0 for the first codeword after the lane
-       starts
+     - +1 per codeword, wraps at 4096, 0 for the first codeword after rst_n,
+       and runs on across a stop of the lane (Restarted lanes)
 
 RS code and symbol order
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -458,16 +461,19 @@ Transmit
 
 A TX lane runs while its LANE_TX_EN bit is 1 and its LANE_RST bit is 0. Take
 cycle 0 as the first cycle in which it runs. pma_tx_data is zero up to cycle
-4, the marker is offered in cycle 5, and beat 0 of the first codeword, with
-codeword count 0, follows it.
+4, the marker is offered in cycle 5, and beat 0 of the first codeword follows
+it. Its codeword count is 0 after rst_n and otherwise runs on from the stream
+that stopped (Restarted lanes).
 
 A lane that stops running does so at once. In the first cycle with the lane
 stopped, pma_tx_data shows the beat the lane would have offered had it kept
 running (after a strobe in the cycle before, the next beat of the stream), and
 a strobe in that cycle takes it. From the next cycle pma_tx_data is zero and
-the framer keeps no state. rst_n zeroes pma_tx_data at once. The codeword in
-progress is cut, and the far RX loses lock because the zero stream decodes as
-a clean codeword whose count breaks the count rule. Flits queued for the lane
+the framer keeps no state other than its codeword count. rst_n zeroes
+pma_tx_data at once. The codeword in progress is cut. The far RX mostly loses
+lock, because the zero stream decodes as a clean codeword whose count breaks
+the count rule, but a short stop can leave it locked and decoding the
+restarted stream (Restarted lanes). Flits queued for the lane
 or already handed to its framer are discarded, and DATA among them is
 recovered by replay. A NAK waiting for the lane moves to another lane, and
 INIT and STATUS waiting for it are dropped.
@@ -517,46 +523,77 @@ Restarted lanes
 
 A far RX that has not yet noticed that a TX lane stopped still reports the
 lane locked to the old stream, and flits placed on the restarted lane before
-the far RX relocks would be lost. The STATUS that reports the loss of lock
-cannot be relied on, because it is sent once and can be lost in one
-uncorrectable codeword, at an RX lane of ours in reset or hunting (a lane
-soft reset resets both halves of the lane), or for want of a running TX lane
-when the far end has stopped all of its own.
+the far RX decodes the new stream would be lost. Neither a loss of lock nor a
+report of one can be relied on. The zeros of a short stop can fill the rest of
+the cut codeword exactly, and the far RX then keeps lock and reads on into the
+restarted stream. A STATUS is sent once and can be lost in one uncorrectable
+codeword, at an RX lane of ours in reset or hunting, or for want of a running
+TX lane when the far end has stopped all of its own. A restarted lane is
+therefore held until a STATUS names a codeword that the far RX decoded from
+the restarted stream.
 
-Every STATUS therefore carries a lock count for each far lane ID j, which
-counts mod 16 the rises of bit j of the sender's locked mask since its
-rst_n. A re-initialization leaves the counts alone. A count steps in the
-cycle its mask bit rises, so a STATUS that shows a lane locked carries the
-count of that lock, and every later STATUS repeats it until the next lock.
+The codeword count of a TX lane runs on across a stop, whether LANE_TX_EN or
+LANE_RST stopped it, and only rst_n sets it to 0. The first codeword after a
+restart takes the count that the framer would have written into its next lane
+field. The framer builds one beat ahead of the beat that pma_tx_data shows,
+so this is the count of the codeword that the beat shown in the first stopped
+cycle belongs to, or the next count when that beat is beat 31, 32 or 33. A
+marker belongs to the codeword after it, and a lane that stops before its
+first marker keeps its count. The far RX receives zeros in place of at least
+beats 32 and 33 of a codeword whose lane field was never built, and such a
+codeword decodes as correctable only by a miscorrection. Every codeword that
+the far RX decodes from the old stream therefore has a count below that of
+the restarted stream's first codeword.
 
-We keep the lock counts of the STATUS that FAR_LANES was last taken from,
-with a valid bit that sets when a STATUS passes the STATUS number rule. A
-flush clears the counts and the valid bit with FAR_LANES. For each TX lane l
-we also keep a wait bit and a held count with a valid bit of its own:
+The RX keeps, for each lane, the count of its last good codeword, which is a
+codeword passed to the decoder in the current lock, correctable, within the
+count rule (equal to the expected count, or the first correctable codeword
+after lock) and with a lane field other than zero. The count has a valid bit,
+which sets with the first good codeword after lock and clears when the lane
+leaves the locked mask. Both change in the cycle in which the locked mask
+would change for the same codeword, so the STATUS that first shows a lane
+locked carries the count of its first correctable codeword, unless that
+codeword's lane field is zero. The zero lane field is left out because the zero
+stream of a stopped lane decodes as the all-zero codeword, whose count 0 can
+equal the expected count once. Every STATUS carries the count and valid bit
+of each far lane ID, taken from the locked lane that learnt that ID, with the
+masks (INIT and STATUS flits).
 
-* In every cycle in which lane l is not running, the held count and its
-  valid bit take the kept count of lane l and the kept valid bit.
+We keep the last counts of the STATUS that FAR_LANES was last taken from. A
+flush clears them and their valid bits with FAR_LANES. For each TX lane l we
+also keep a wait bit and a base count. The framer's next count is the count it
+will write into its next lane field.
+
+* In every cycle in which lane l is not running, the base takes the framer's
+  next count, which is the count of the restarted stream's first codeword.
+* While lane l runs, the base steps by one in every cycle in which the
+  framer's next count is more than 2048 above it, mod 4096, so the base is
+  never more than 2048 codewords behind.
 * The wait bit sets when lane l stops running.
 * The wait bit clears after a cycle in which lane l runs, FAR_LANES shows it
-  locked and either the held count is not valid or the kept count differs
-  from it.
-* A flush clears every wait bit.
+  locked and the kept last count of lane l is valid and lies from the base up
+  to one below the framer's next count, mod 4096.
 
-A lane whose wait bit is set counts as not far-locked for DATA and NAK. When
-the wait bit clears after cycle c, the lane can take DATA and NAK from cycle
-c+2. INIT and STATUS are not held back.
+Only rst_n clears a wait bit otherwise, so a flush leaves it set. A lane whose
+wait bit is set counts as not far-locked for DATA and NAK. When the wait bit
+clears after cycle c, the lane can take DATA and NAK from cycle c+2. INIT and
+STATUS are not held back.
 
-The first STATUS taken after the far RX has locked the restarted stream
-releases the lane, whichever earlier STATUS was lost, because its count is one
-past that of the far RX's last lock of the old stream, the newest count an
-earlier STATUS can carry. A STATUS formed before the stop and received while
-the lane is still stopped only moves the held count. Two cases remain. A
-STATUS formed before the far RX noticed the stop, received after the restart,
-releases the lane early when it reports a lock of the old stream that no
-STATUS taken before had shown, and the flits placed on the lane until the far
-RX relocks are then lost and replayed. A lane is held until the next far lock
-when the far RX locked it a multiple of 16 times between the held STATUS and
-the one that shows the new lock.
+A kept count in that range names a codeword of the restarted stream, because
+every count of the old stream lies below the base. An old count comes round
+into the range only when it was sent 4096 or more codewords of the lane before
+the STATUS that carries it is taken, over 139,000 cycles, and a far RX that
+decodes no good codeword loses lock within LOSS_UNCORR codewords, so this
+takes a round trip far beyond 2 us or a lane that delivers no beat for that
+long while NOBEAT_TIMEOUT keeps it locked. Such a lane would then take flits
+that are lost and replayed, as on any failed lane.
+
+The lane is therefore released by the first STATUS taken that the far RX
+formed after decoding a codeword of the restarted stream, whether the far RX
+lost lock on the way or not, and whatever STATUS before it was lost. When the
+far RX lost lock, the STATUS that its relock sends at once releases the lane.
+When it kept lock, its masks did not change, and the next periodic STATUS
+releases the lane within STATUS_PERIOD cycles and a round trip.
 
 Adding and removing a lane
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -574,8 +611,8 @@ To add TX lane l:
    reports it in its next STATUS, which it sends at once because its lock mask
    changed.
 4. FAR_LANES bit l sets at this end, and new DATA is placed on lane l from
-   the next cycle, or from the cycle after that when the lane has stopped
-   since the last flush (Restarted lanes). LANE_TX_DATA of lane l starts to
+   the next cycle. A lane that has run and stopped since rst_n waits instead
+   for a STATUS that names a codeword of its new stream (Restarted lanes). LANE_TX_DATA of lane l starts to
    count. Replays and NAKs follow once the far healthy bit sets, which for
    a lane the far RX had locked before takes HEALTH_CLEAN health windows of
    the far RX (Lane ID and health).
@@ -1172,12 +1209,13 @@ sends none while DOWN or in INIT. Because a change of either mask sends a
 STATUS at once, the period only refreshes FAR_LANES after every copy of a
 STATUS was lost. Its reset value of 4096 cycles keeps STATUS to about 0.35% of
 an NRZ lane (1.4% at 1024 cycles, which left all-NRZ lane sets too close to
-the goodput target). Each STATUS carries a 16-bit number, 0 for
-the first after entering UP and one more for each later STATUS. The copies of
-one STATUS on different lanes carry the same number, masks and lock counts.
-A change of LANE_LOCK or LOCAL_LANES in cycle c starts a STATUS in cycle c+1,
-and every STATUS copy written into a lane queue from cycle c+3 on carries the
-new masks and lock counts. A copy written in cycle c+1 or c+2 carries the old
+the goodput target). The period also releases a restarted lane whose far RX
+kept lock (Restarted lanes). Each STATUS carries a 16-bit number, 0 for the
+first after entering UP and one more for each later STATUS. The copies of one
+STATUS on different lanes carry the same number, masks and last counts, all
+taken in the cycle the STATUS starts. A change of LANE_LOCK or LOCAL_LANES in
+cycle c starts a STATUS in cycle c+1, and every STATUS copy written into a
+lane queue from cycle c+3 on carries the new masks and last counts. A copy written in cycle c+1 or c+2 carries the old
 ones, even when its number was taken after the change. A copy still waiting
 to be written into a lane queue when the next STATUS is due is replaced by
 the next one, and copies already in a queue go out as they are, with the mark
@@ -1501,8 +1539,8 @@ A re-initialization flushes:
   with RAM reads in flight cancelled,
 * G, every P, the NAK request state, the lost set and the NAK timers,
 * the resequencer occupancy,
-* the far lane status (FAR_LANES), the far lock counts, the last STATUS
-  number taken and the wait bits of restarted lanes,
+* the far lane status (FAR_LANES), the far last counts and the last STATUS
+  number taken,
 * the stored peer epoch with its valid bit, a pending INIT answer and both
   guard timers.
 
