@@ -190,7 +190,9 @@ stalls the decoder.
 
 The aligner takes every verdict (dec_valid & dec_last) with dec_uncorr and the
 lane field's codeword count for the uncorrectable-run and count loss rules,
-and ignores verdicts while it is not locked.
+and ignores verdicts while it is not locked. al_cw_kept rises for one cycle
+after a verdict of the current lock that was correctable and kept the count
+rule, for the last good count in gfl_rx_health.
 
 A correcting codeword leaves the decoder 107 cycles after its last beat, so
 verdicts of codewords passed before a loss of lock can still arrive after a
@@ -245,13 +247,12 @@ lc_peer_epoch or lc_peer_epoch_valid changes, and while lc_lanes_idle is high,
 which gfl_link_ctrl raises once no RX lane has been locked for INIT_GUARD + 1
 cycles. The comparison is a 16-bit subtraction beside the CRC check, so it adds
 one AND to the take path.
-ex_far_relock holds the lock counts of the same STATUS, four bits per far lane
-ID, and ex_far_relock_valid is set once a STATUS has passed since the last
-flush. A flush clears both.
+ex_far_last holds the last counts of the same STATUS, 13 bits per far lane ID
+(the count and its valid bit), and a flush clears it.
 ex_local_locked and ex_local_healthy are our RX masks indexed by the far TX
-lane ID received in each lane field, for our outgoing STATUS.
-ex_local_relock counts the rises of each bit of ex_local_locked mod 16, and
-goes out in every STATUS beside the masks.
+lane ID received in each lane field, for our outgoing STATUS. ex_local_last
+gives the last good count of each far lane ID in the same layout, and goes
+out in every STATUS beside the masks.
 
 NAK requests (gfl_rx_extract to gfl_spray)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -302,16 +303,17 @@ lane with LANE_DATA_EN 1 is far-locked, so a lane being removed stops taking
 NAKs with its DATA.
 
 A lane that stops is marked as waiting for relock (relock_wait_q), and while
-the mark is set the lane counts as not far-locked for DATA and NAK. While the
-lane is stopped, gfl_spray_dispatch copies the lane's far lock count from
-ex_far_relock into a held count, with ex_far_relock_valid as its valid bit.
-The mark clears once the lane runs and ex_far_locked shows it locked with a
-count other than the held one, or with the held count not valid, and a flush
-clears every mark. The far RX can report a quickly restarted lane locked from
-before the stop, and only a lock it gained after the stop changes the count.
-The compare feeds the mark's flop alone, so the eligibility path is unchanged
-and a released lane is eligible a cycle after the mark clears. INIT and
-STATUS are not held back.
+the mark is set the lane counts as not far-locked for DATA and NAK. The
+framer's count runs on across a stop, and each gfl_fec_enc gives the count of
+its next lane field on enc_next_count. While the lane is stopped,
+gfl_spray_dispatch copies that count into the lane's base, and while it runs
+the base steps up whenever the framer is more than 2048 codewords ahead of it.
+The mark clears once the lane runs, ex_far_locked shows it locked and its
+count in ex_far_last is valid and from the base up to one below
+enc_next_count, mod 4096. Only rst_n clears a mark otherwise. Two 12-bit
+subtractions and a compare feed the mark's flop alone, so the eligibility path
+is unchanged and a released lane is eligible a cycle after the mark clears.
+INIT and STATUS are not held back.
 
 Link control signals
 ~~~~~~~~~~~~~~~~~~~~
@@ -321,7 +323,7 @@ with lc_peer_epoch_valid is the stored peer epoch. lc_init_send pulses for one
 cycle to queue one INIT on every running lane, with lc_epoch,
 lc_init_echo_valid, lc_init_echo_epoch and lc_init_sender_up sampled at the
 pulse. lc_status_send pulses only in UP, to queue one STATUS on every running
-lane with lc_status_num, ex_local_locked, ex_local_healthy and ex_local_relock
+lane with lc_status_num, ex_local_locked, ex_local_healthy and ex_local_last
 sampled at the pulse. It pulses every STATUS_PERIOD cycles and whenever either
 local mask changes. lc_status_num counts the STATUS flits of the session from
 0 and restarts at every flush and at the step to UP. The header epoch of every
@@ -785,9 +787,14 @@ change. healthy_q also follows al_locked one cycle late, so at a loss of lock
 LOCAL_LANES falls a cycle after LANE_LOCK. The healthy mask by far lane ID
 takes healthy_q ANDed with al_locked, so both masks drop the lane in the cycle
 after LANE_LOCK falls and no STATUS reports a lane healthy and not locked.
-The lock count of each far lane ID steps at the edge that raises its bit of
-ex_local_locked, so it changes only with the mask, and the STATUS that link
-control queues on that change carries both.
+Each lane keeps the count of its last good codeword with a valid bit. The
+verdict's count waits a cycle in candidate_count_q for al_cw_kept, so the
+count of the first correctable codeword after lock is loaded at the edge that
+raises the lane's bit of ex_local_locked, and the STATUS that link control
+queues on that change carries both. The valid bit clears while the lane is
+unlocked, in the same cycle as the mask bit. ex_local_last takes the count of
+the first lane in order that learnt each far lane ID, through a mux from
+flops.
 
 id_q and its valid bit id_valid_q are loaded together by the first correctable
 codeword of a locked lane whose valid bit is low and whose verdict is not

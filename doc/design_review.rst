@@ -336,10 +336,11 @@ models outside CI.
        second NAK one to two NAK periods later.
      - minor
      - Fixed. A lane that has stopped running takes no DATA and no NAK until
-       a STATUS shows it locked with a lock count other than the one held
-       while it was stopped (Interface, Restarted lanes).
-     - top_lane_readd_fast, gfl_spray_checker, gfl_rx_health_checker
-       (a_relock_count)
+       a STATUS shows it locked with a last good codeword count of the
+       restarted stream. Codeword counts run on across a stop, so no count
+       of the old stream can pass (Interface, Restarted lanes).
+     - top_lane_readd_fast, top_restart_* tests, gfl_spray_checker,
+       gfl_rx_health_checker (a_last_counts), gfl_align_checker (a_kept)
      - in the suite
    * - 30
      - STATUS carries no order. Far RX lanes 3 and 4 lose lock 20 cycles apart,

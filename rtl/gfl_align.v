@@ -18,7 +18,8 @@ module gfl_align (
     al_data,
     al_locked,
     al_ev_lock_loss,
-    al_cw_stale
+    al_cw_stale,
+    al_cw_kept
 );
 
   `include "gfl_defs.vh"
@@ -42,6 +43,7 @@ module gfl_align (
   output wire al_locked;
   output wire al_ev_lock_loss;
   output wire al_cw_stale;
+  output wire al_cw_kept;  // the verdict of the cycle before kept the count rule
 
   localparam integer WINDOW_W = 2 * GFL_BEAT_W;
   localparam integer OFFSET_W = 8;
@@ -335,6 +337,7 @@ module gfl_align (
   reg [GFL_BEAT_W-1:0] al_data_r;
   reg al_locked_r;
   reg al_ev_lock_loss_r;
+  reg al_cw_kept_r;
 
   wire pass = s1_valid && !s1_marker_pos && locked && locked_next;
 
@@ -345,18 +348,21 @@ module gfl_align (
       al_last_r <= 1'b0;
       al_locked_r <= 1'b0;
       al_ev_lock_loss_r <= 1'b0;
+      al_cw_kept_r <= 1'b0;
     end else if (cfg_lane_rst) begin
       al_valid_r <= 1'b0;
       al_start_r <= 1'b0;
       al_last_r <= 1'b0;
       al_locked_r <= 1'b0;
       al_ev_lock_loss_r <= 1'b0;
+      al_cw_kept_r <= 1'b0;
     end else begin
       al_valid_r <= pass;
       al_start_r <= pass && s1_start;
       al_last_r <= pass && s1_last;
       al_locked_r <= locked_next;
       al_ev_lock_loss_r <= loss;
+      al_cw_kept_r <= locked && correctable && !loss_count;
     end
   end
 
@@ -403,5 +409,6 @@ module gfl_align (
   assign al_locked = al_locked_r;
   assign al_ev_lock_loss = al_ev_lock_loss_r;
   assign al_cw_stale = stale;
+  assign al_cw_kept = al_cw_kept_r;
 
 endmodule

@@ -11,7 +11,8 @@ module gfl_fec_enc #(
     sp_slot_valid,
     sp_slot_flit,
     pma_tx_strobe,
-    pma_tx_data
+    pma_tx_data,
+    enc_next_count
 );
 
   `include "gfl_defs.vh"
@@ -27,6 +28,7 @@ module gfl_fec_enc #(
   input wire [GFL_FLIT_W-1:0] sp_slot_flit;
   input wire pma_tx_strobe;
   output wire [GFL_BEAT_W-1:0] pma_tx_data;
+  output wire [GFL_LF_COUNT_W-1:0] enc_next_count;  // count of the next lane field built
 
   localparam integer PAR_W = GFL_PAR_SYMS * GFL_SYM_W;
   localparam integer FOLD16_W = GFL_BEAT_SYMS * GFL_SYM_W;
@@ -186,12 +188,13 @@ module gfl_fec_enc #(
       cw_count <= {GFL_LF_COUNT_W{1'b0}};
       cur_sel <= 1'b0;
     end else if (!running) begin
+      // The count runs on, so the far RX can tell the restarted stream's
+      // codewords from the old one's.
       started <= 1'b0;
       start_wait <= 2'd0;
       at_marker <= 1'b1;
       beat_idx <= {GFL_BEAT_IDX_W{1'b0}};
       cw_idx <= {GFL_MARKER_IVL_W{1'b0}};
-      cw_count <= {GFL_LF_COUNT_W{1'b0}};
     end else begin
       // wait for slot 0 to arrive before the first marker
       if (!started) begin
@@ -339,7 +342,8 @@ module gfl_fec_enc #(
     end
   end
 
-  assign enc_slot_req = enc_slot_req_r;
-  assign pma_tx_data  = buf_head;
+  assign enc_slot_req   = enc_slot_req_r;
+  assign pma_tx_data    = buf_head;
+  assign enc_next_count = cw_count;
 
 endmodule

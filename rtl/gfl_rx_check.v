@@ -22,8 +22,7 @@ module gfl_rx_check (
     ex_nak_rx_map,
     ex_far_locked,
     ex_far_healthy,
-    ex_far_relock,
-    ex_far_relock_valid,
+    ex_far_last,
     ex_init_rx_valid,
     ex_init_rx_epoch,
     ex_init_rx_echo_valid,
@@ -64,8 +63,7 @@ module gfl_rx_check (
   output wire [GFL_NAK_MAP_W-1:0] ex_nak_rx_map;
   output wire [GFL_STATUS_MASK_W-1:0] ex_far_locked;
   output wire [GFL_STATUS_MASK_W-1:0] ex_far_healthy;
-  output wire [GFL_STATUS_RELOCKS_W-1:0] ex_far_relock;
-  output wire ex_far_relock_valid;
+  output wire [GFL_STATUS_LASTS_W-1:0] ex_far_last;
   output wire ex_init_rx_valid;
   output wire [GFL_EPOCH_W-1:0] ex_init_rx_epoch;
   output wire ex_init_rx_echo_valid;
@@ -277,8 +275,7 @@ module gfl_rx_check (
 
   reg [GFL_STATUS_MASK_W-1:0] far_locked_q;
   reg [GFL_STATUS_MASK_W-1:0] far_healthy_q;
-  reg [GFL_STATUS_RELOCKS_W-1:0] far_relock_q;
-  reg far_relock_valid_q;
+  reg [GFL_STATUS_LASTS_W-1:0] far_last_q;
   reg [NUM_W-1:0] status_num_q;
   reg status_num_valid_q;
   reg [GFL_EPOCH_W-1:0] last_peer_epoch_q;
@@ -302,30 +299,36 @@ module gfl_rx_check (
 
   wire [STATUS_FIELDS_W-1:0] status_fields = keep_second ?
       payload_second[STATUS_FIELDS_W-1:0] : payload_first[STATUS_FIELDS_W-1:0];
-  wire [GFL_STATUS_RELOCKS_W-1:0] status_relock = keep_second ?
-      payload_second[GFL_STATUS_RELOCK_LSB+:GFL_STATUS_RELOCKS_W] :
-      payload_first[GFL_STATUS_RELOCK_LSB+:GFL_STATUS_RELOCKS_W];
+
+  // Last counts sit in 16-bit fields of the payload
+  reg [GFL_STATUS_LASTS_W-1:0] status_last;
+  integer id;
+
+  always @* begin
+    for (id = 0; id < GFL_STATUS_MASK_W; id = id + 1) begin
+      status_last[id*GFL_STATUS_LAST_W+:GFL_STATUS_LAST_W] = keep_second ?
+          payload_second[GFL_STATUS_LAST_LSB+id*GFL_STATUS_LAST_STRIDE+:GFL_STATUS_LAST_W] :
+          payload_first[GFL_STATUS_LAST_LSB+id*GFL_STATUS_LAST_STRIDE+:GFL_STATUS_LAST_W];
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       far_locked_q       <= {GFL_STATUS_MASK_W{1'b0}};
       far_healthy_q      <= {GFL_STATUS_MASK_W{1'b0}};
-      far_relock_q       <= {GFL_STATUS_RELOCKS_W{1'b0}};
-      far_relock_valid_q <= 1'b0;
+      far_last_q         <= {GFL_STATUS_LASTS_W{1'b0}};
       status_num_q       <= {NUM_W{1'b0}};
       status_num_valid_q <= 1'b0;
     end else if (lc_flush) begin
       far_locked_q       <= {GFL_STATUS_MASK_W{1'b0}};
       far_healthy_q      <= {GFL_STATUS_MASK_W{1'b0}};
-      far_relock_q       <= {GFL_STATUS_RELOCKS_W{1'b0}};
-      far_relock_valid_q <= 1'b0;
+      far_last_q         <= {GFL_STATUS_LASTS_W{1'b0}};
       status_num_q       <= {NUM_W{1'b0}};
       status_num_valid_q <= 1'b0;
     end else if (pass_first || pass_second) begin
       far_locked_q       <= status_fields[GFL_STATUS_LOCKED_LSB+:GFL_STATUS_MASK_W];
       far_healthy_q      <= status_fields[GFL_STATUS_HEALTHY_LSB+:GFL_STATUS_MASK_W];
-      far_relock_q       <= status_relock;
-      far_relock_valid_q <= 1'b1;
+      far_last_q         <= status_last;
       status_num_q       <= keep_second ? num_second : num_first;
       status_num_valid_q <= 1'b1;
     end else if (!num_kept) begin
@@ -372,8 +375,7 @@ module gfl_rx_check (
   assign ex_nak_rx_map = nak_rx_map_q;
   assign ex_far_locked = far_locked_q;
   assign ex_far_healthy = far_healthy_q;
-  assign ex_far_relock = far_relock_q;
-  assign ex_far_relock_valid = far_relock_valid_q;
+  assign ex_far_last = far_last_q;
   assign ex_init_rx_valid = init_rx_valid_q;
   assign ex_init_rx_epoch = init_rx_epoch_q;
   assign ex_init_rx_echo_valid = init_rx_echo_valid_q;

@@ -23,6 +23,7 @@ module gfl_rx_extract #(
     al_locked,
     al_ev_lock_loss,
     al_cw_stale,
+    al_cw_kept,
     dec_valid,
     dec_data,
     dec_first,
@@ -48,11 +49,10 @@ module gfl_rx_extract #(
     ex_nak_req_map,
     ex_far_locked,
     ex_far_healthy,
-    ex_far_relock,
-    ex_far_relock_valid,
+    ex_far_last,
     ex_local_locked,
     ex_local_healthy,
-    ex_local_relock,
+    ex_local_last,
     ex_lane_healthy,
     ex_lane_id,
     ex_init_rx_valid,
@@ -85,6 +85,7 @@ module gfl_rx_extract #(
   input wire [NUM_LANES-1:0] al_locked;
   input wire [NUM_LANES-1:0] al_ev_lock_loss;
   input wire [NUM_LANES-1:0] al_cw_stale;
+  input wire [NUM_LANES-1:0] al_cw_kept;
   input wire [NUM_LANES-1:0] dec_valid;
   input wire [NUM_LANES*GFL_BEAT_W-1:0] dec_data;
   input wire [NUM_LANES-1:0] dec_first;
@@ -112,11 +113,10 @@ module gfl_rx_extract #(
   output wire [GFL_NAK_MAP_W-1:0] ex_nak_req_map;
   output wire [GFL_STATUS_MASK_W-1:0] ex_far_locked;
   output wire [GFL_STATUS_MASK_W-1:0] ex_far_healthy;
-  output wire [GFL_STATUS_RELOCKS_W-1:0] ex_far_relock;
-  output wire ex_far_relock_valid;  // a STATUS was taken since the flush
+  output wire [GFL_STATUS_LASTS_W-1:0] ex_far_last;
   output wire [GFL_STATUS_MASK_W-1:0] ex_local_locked;
   output wire [GFL_STATUS_MASK_W-1:0] ex_local_healthy;
-  output wire [GFL_STATUS_RELOCKS_W-1:0] ex_local_relock;
+  output wire [GFL_STATUS_LASTS_W-1:0] ex_local_last;
   output wire [NUM_LANES-1:0] ex_lane_healthy;
   output wire [NUM_LANES*GFL_LANE_W-1:0] ex_lane_id;
   output wire ex_init_rx_valid;
@@ -206,8 +206,7 @@ module gfl_rx_extract #(
       .ex_nak_rx_map        (ex_nak_rx_map),
       .ex_far_locked        (ex_far_locked),
       .ex_far_healthy       (ex_far_healthy),
-      .ex_far_relock        (ex_far_relock),
-      .ex_far_relock_valid  (ex_far_relock_valid),
+      .ex_far_last          (ex_far_last),
       .ex_init_rx_valid     (ex_init_rx_valid),
       .ex_init_rx_epoch     (ex_init_rx_epoch),
       .ex_init_rx_echo_valid(ex_init_rx_echo_valid),
@@ -274,6 +273,7 @@ module gfl_rx_extract #(
       .al_locked        (al_locked),
       .al_ev_lock_loss  (al_ev_lock_loss),
       .al_cw_stale      (al_cw_stale),
+      .al_cw_kept       (al_cw_kept),
       .dec_valid        (dec_valid),
       .dec_last         (dec_last),
       .dec_uncorr       (dec_uncorr),
@@ -283,7 +283,7 @@ module gfl_rx_extract #(
       .ex_lane_id       (ex_lane_id),
       .ex_local_locked  (ex_local_locked),
       .ex_local_healthy (ex_local_healthy),
-      .ex_local_relock  (ex_local_relock)
+      .ex_local_last    (ex_local_last)
   );
 
 endmodule

@@ -12,6 +12,7 @@ module gfl_rx_health #(
     al_locked,
     al_ev_lock_loss,
     al_cw_stale,
+    al_cw_kept,
     dec_valid,
     dec_last,
     dec_uncorr,
@@ -21,7 +22,7 @@ module gfl_rx_health #(
     ex_lane_id,
     ex_local_locked,
     ex_local_healthy,
-    ex_local_relock
+    ex_local_last
 );
 
   `include "gfl_defs.vh"
@@ -45,19 +46,17 @@ module gfl_rx_health #(
   input wire [NL-1:0] al_locked;
   input wire [NL-1:0] al_ev_lock_loss;
   input wire [NL-1:0] al_cw_stale;
+  input wire [NL-1:0] al_cw_kept;
   input wire [NL-1:0] dec_valid;
   input wire [NL-1:0] dec_last;
   input wire [NL-1:0] dec_uncorr;
   input wire [NL*GFL_CORR_COUNT_W-1:0] dec_corr_count;
-  // Only the lane ID is read here, the count is the aligner's
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [NL*GFL_LF_W-1:0] dec_lane_field;
-  /* verilator lint_on UNUSEDSIGNAL */
   output wire [NL-1:0] ex_lane_healthy;
   output wire [NL*GFL_LANE_W-1:0] ex_lane_id;
   output wire [GFL_STATUS_MASK_W-1:0] ex_local_locked;
   output wire [GFL_STATUS_MASK_W-1:0] ex_local_healthy;
-  output wire [GFL_STATUS_RELOCKS_W-1:0] ex_local_relock;  // locks gained per far lane ID
+  output wire [GFL_STATUS_LASTS_W-1:0] ex_local_last;  // last good count per far lane ID
 
   wire [COUNT_W-1:0] uncorr_limit = {{(COUNT_W - UNCORR_LIMIT_W) {1'b0}}, cfg_health_uncorr};
   wire [CORR_W:0] corr_limit = {1'b0, cfg_health_corr};
@@ -67,6 +66,8 @@ module gfl_rx_health #(
   reg [NL-1:0] healthy_q;  // locked with the health bit set
   reg [NL-1:0] id_valid_q;
   reg [GFL_LANE_W-1:0] id_q[0:NL-1];
+  reg [NL-1:0] last_valid_q;
+  reg [GFL_LF_COUNT_W-1:0] last_q[0:NL-1];
 
   genvar lane_index;
   generate
@@ -162,6 +163,40 @@ module gfl_rx_health #(
       end
 
       assign ex_lane_id[lane_index*GFL_LANE_W+:GFL_LANE_W] = id_q[lane_index];
+
+      // LAST GOOD COUNT
+      // The aligner judges the count rule a cycle after the verdict, so the
+      // count waits a cycle here. A zero lane field is what a stopped far TX
+      // lane leaves, and its count 0 can match the expected count once.
+      wire [GFL_LF_W-1:0] field = dec_lane_field[lane_index*GFL_LF_W+:GFL_LF_W];
+      reg candidate_q;
+      reg [GFL_LF_COUNT_W-1:0] candidate_count_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          candidate_q <= 1'b0;
+        end else begin
+          candidate_q <= codeword_done && !dec_uncorr[lane_index] && (field != {GFL_LF_W{1'b0}});
+        end
+      end
+
+      always @(posedge clk) begin
+        if (codeword_done) begin
+          candidate_count_q <= field[GFL_LF_COUNT_LSB+:GFL_LF_COUNT_W];
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          last_valid_q[lane_index] <= 1'b0;
+          last_q[lane_index]       <= {GFL_LF_COUNT_W{1'b0}};
+        end else if (cfg_lane_rst[lane_index] || !al_locked[lane_index]) begin
+          last_valid_q[lane_index] <= 1'b0;
+        end else if (candidate_q && al_cw_kept[lane_index]) begin
+          last_valid_q[lane_index] <= 1'b1;
+          last_q[lane_index]       <= candidate_count_q;
+        end
+      end
     end
   endgenerate
 
@@ -198,29 +233,29 @@ module gfl_rx_health #(
     end
   end
 
-  // LOCK COUNTS BY FAR LANE ID
-  // A count steps with the locked mask bit, so every STATUS carries the
-  // count of the lock its mask shows.
-  genvar id_index;
-  generate
-    for (id_index = 0; id_index < GFL_STATUS_MASK_W; id_index = id_index + 1) begin : g_relock
-      reg [GFL_STATUS_RELOCK_W-1:0] relock_q;
+  // LAST COUNTS BY FAR LANE ID
+  // The first lane in order that learnt the ID gives its count. The count
+  // and the mask change at the same edge for the first codeword after lock.
+  reg [GFL_STATUS_LASTS_W-1:0] last_by_id;
+  reg [GFL_STATUS_MASK_W-1:0] last_found;
 
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          relock_q <= {GFL_STATUS_RELOCK_W{1'b0}};
-        end else if (locked_by_id[id_index] && !local_locked_q[id_index]) begin
-          relock_q <= relock_q + 1'b1;
+  always @* begin
+    last_by_id = {GFL_STATUS_LASTS_W{1'b0}};
+    last_found = {GFL_STATUS_MASK_W{1'b0}};
+    for (lane = 0; lane < NL; lane = lane + 1) begin
+      for (id = 0; id < GFL_STATUS_MASK_W; id = id + 1) begin
+        if (id_valid_q[lane] && id_q[lane] == id[GFL_LANE_W-1:0] && !last_found[id]) begin
+          last_found[id] = 1'b1;
+          last_by_id[id*GFL_STATUS_LAST_W+:GFL_STATUS_LAST_W] = {last_valid_q[lane], last_q[lane]};
         end
       end
-
-      assign ex_local_relock[id_index*GFL_STATUS_RELOCK_W+:GFL_STATUS_RELOCK_W] = relock_q;
     end
-  endgenerate
+  end
 
   // OUTPUTS
   assign ex_lane_healthy  = healthy_q;
   assign ex_local_locked  = local_locked_q;
   assign ex_local_healthy = local_healthy_q;
+  assign ex_local_last    = last_by_id;
 
 endmodule

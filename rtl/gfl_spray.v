@@ -25,8 +25,7 @@ module gfl_spray #(
     cfg_window,
     ex_far_locked,
     ex_far_healthy,
-    ex_far_relock,
-    ex_far_relock_valid,
+    ex_far_last,
     sp_rb_wr_valid,
     sp_rb_wr_seq,
     sp_rb_wr_flit,
@@ -45,12 +44,13 @@ module gfl_spray #(
     lc_status_num,
     ex_local_locked,
     ex_local_healthy,
-    ex_local_relock,
+    ex_local_last,
     lc_init_send,
     lc_init_echo_valid,
     lc_init_echo_epoch,
     lc_init_sender_up,
     enc_slot_req,
+    enc_next_count,
     sp_slot_valid,
     sp_slot_flit,
     sp_ev_tx_flits,
@@ -79,8 +79,7 @@ module gfl_spray #(
   input wire [GFL_WINDOW_W-1:0] cfg_window;
   input wire [GFL_STATUS_MASK_W-1:0] ex_far_locked;
   input wire [GFL_STATUS_MASK_W-1:0] ex_far_healthy;
-  input wire [GFL_STATUS_RELOCKS_W-1:0] ex_far_relock;
-  input wire ex_far_relock_valid;
+  input wire [GFL_STATUS_LASTS_W-1:0] ex_far_last;
   output wire [2-1:0] sp_rb_wr_valid;
   output wire [2*GFL_SEQ_W-1:0] sp_rb_wr_seq;
   output wire [2*GFL_FLIT_W-1:0] sp_rb_wr_flit;
@@ -101,12 +100,13 @@ module gfl_spray #(
   input wire [GFL_STATUS_NUM_W-1:0] lc_status_num;
   input wire [GFL_STATUS_MASK_W-1:0] ex_local_locked;
   input wire [GFL_STATUS_MASK_W-1:0] ex_local_healthy;
-  input wire [GFL_STATUS_RELOCKS_W-1:0] ex_local_relock;
+  input wire [GFL_STATUS_LASTS_W-1:0] ex_local_last;
   input wire lc_init_send;
   input wire lc_init_echo_valid;
   input wire [GFL_EPOCH_W-1:0] lc_init_echo_epoch;
   input wire lc_init_sender_up;
   input wire [NUM_LANES-1:0] enc_slot_req;
+  input wire [NUM_LANES*GFL_LF_COUNT_W-1:0] enc_next_count;
   output wire [NUM_LANES-1:0] sp_slot_valid;
   output wire [NUM_LANES*GFL_FLIT_W-1:0] sp_slot_flit;
   output wire [GFL_EVENT_COUNT_W-1:0] sp_ev_tx_flits;
@@ -188,9 +188,9 @@ module gfl_spray #(
       .cfg_lane_rst        (cfg_lane_rst),
       .ex_far_locked       (ex_far_locked),
       .ex_far_healthy      (ex_far_healthy),
-      .ex_far_relock       (ex_far_relock),
-      .ex_far_relock_valid (ex_far_relock_valid),
+      .ex_far_last         (ex_far_last),
       .enc_slot_req        (enc_slot_req),
+      .enc_next_count      (enc_next_count),
       .lane_count          (lane_count),
       .lane_count_next     (lane_count_next),
       .ctrl_busy           (ctrl_busy),
@@ -234,7 +234,7 @@ module gfl_spray #(
       .lc_status_num      (lc_status_num),
       .ex_local_locked    (ex_local_locked),
       .ex_local_healthy   (ex_local_healthy),
-      .ex_local_relock    (ex_local_relock),
+      .ex_local_last      (ex_local_last),
       .ex_nak_req_valid   (ex_nak_req_valid),
       .sp_nak_req_ready   (sp_nak_req_ready),
       .ex_nak_req_base    (ex_nak_req_base),

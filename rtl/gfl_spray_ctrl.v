@@ -15,7 +15,7 @@ module gfl_spray_ctrl #(
     lc_status_num,
     ex_local_locked,
     ex_local_healthy,
-    ex_local_relock,
+    ex_local_last,
     ex_nak_req_valid,
     sp_nak_req_ready,
     ex_nak_req_base,
@@ -47,7 +47,9 @@ module gfl_spray_ctrl #(
   localparam integer QUEUE_COUNT_W = 2;
   localparam [QUEUE_COUNT_W-1:0] QUEUE_DEPTH = 2;
   localparam integer INIT_FIELDS_W = 6;
-  localparam integer STATUS_FIELDS_W = GFL_STATUS_RELOCK_LSB + GFL_STATUS_RELOCKS_W;  // lock counts, number, masks
+  localparam integer STATUS_FIELDS_W = GFL_STATUS_LAST_LSB + GFL_STATUS_LASTS_W;  // last counts, number, masks
+  localparam integer STATUS_PAYLOAD_W = GFL_STATUS_LAST_LSB + GFL_STATUS_MASK_W * GFL_STATUS_LAST_STRIDE;
+  localparam integer LAST_GAP_W = GFL_STATUS_LAST_STRIDE - GFL_STATUS_LAST_W;
 
   input wire clk;
   input wire rst_n;
@@ -62,7 +64,7 @@ module gfl_spray_ctrl #(
   input wire [GFL_STATUS_NUM_W-1:0] lc_status_num;
   input wire [GFL_STATUS_MASK_W-1:0] ex_local_locked;
   input wire [GFL_STATUS_MASK_W-1:0] ex_local_healthy;
-  input wire [GFL_STATUS_RELOCKS_W-1:0] ex_local_relock;
+  input wire [GFL_STATUS_LASTS_W-1:0] ex_local_last;
   input wire ex_nak_req_valid;
   output wire sp_nak_req_ready;
   input wire [GFL_SEQ_W-1:0] ex_nak_req_base;
@@ -204,7 +206,7 @@ module gfl_spray_ctrl #(
       init_fields_q <= {lc_init_sender_up, lc_init_echo_epoch, lc_init_echo_valid, lc_epoch};
     end
     if (status_pulse) begin
-      status_fields_q <= {ex_local_relock, lc_status_num, ex_local_healthy, ex_local_locked};
+      status_fields_q <= {ex_local_last, lc_status_num, ex_local_healthy, ex_local_locked};
     end
   end
 
@@ -245,8 +247,24 @@ module gfl_spray_ctrl #(
     {NAK_TAIL_W{1'b0}}, nak_map_q, {NAK_GAP_W{1'b0}}, nak_base_q
   };
   wire [GFL_PAYLOAD_W-1:0] init_payload = {{(GFL_PAYLOAD_W - INIT_FIELDS_W) {1'b0}}, init_fields_q};
+
+  // One 16-bit field per far lane ID for the last counts
+  reg [STATUS_PAYLOAD_W-1:0] status_spread;
+  integer id;
+
+  always @* begin
+    status_spread = {STATUS_PAYLOAD_W{1'b0}};
+    status_spread[GFL_STATUS_LAST_LSB-1:0] = status_fields_q[GFL_STATUS_LAST_LSB-1:0];
+    for (id = 0; id < GFL_STATUS_MASK_W; id = id + 1) begin
+      status_spread[GFL_STATUS_LAST_LSB+id*GFL_STATUS_LAST_STRIDE+:GFL_STATUS_LAST_STRIDE] = {
+        {LAST_GAP_W{1'b0}},
+        status_fields_q[GFL_STATUS_LAST_LSB+id*GFL_STATUS_LAST_W+:GFL_STATUS_LAST_W]
+      };
+    end
+  end
+
   wire [GFL_PAYLOAD_W-1:0] status_payload = {
-    {(GFL_PAYLOAD_W - STATUS_FIELDS_W) {1'b0}}, status_fields_q
+    {(GFL_PAYLOAD_W - STATUS_PAYLOAD_W) {1'b0}}, status_spread
   };
   wire [GFL_CRC_W-1:0] nak_crc;
   wire [GFL_CRC_W-1:0] init_crc;

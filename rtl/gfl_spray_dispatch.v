@@ -12,9 +12,9 @@ module gfl_spray_dispatch #(
     cfg_lane_rst,
     ex_far_locked,
     ex_far_healthy,
-    ex_far_relock,
-    ex_far_relock_valid,
+    ex_far_last,
     enc_slot_req,
+    enc_next_count,
     lane_count,
     lane_count_next,
     ctrl_busy,
@@ -47,7 +47,9 @@ module gfl_spray_dispatch #(
   localparam integer QUEUE_COUNT_W = 2;
   localparam integer BUF_COUNT_W = 4;
   localparam integer DEFICIT_W = 2;
-  localparam integer RELOCK_W = GFL_STATUS_RELOCK_W;
+  localparam integer COUNT_W = GFL_LF_COUNT_W;
+  localparam integer LAST_W = GFL_STATUS_LAST_W;
+  localparam [COUNT_W-1:0] SPAN_MAX = {1'b1, {(COUNT_W - 1) {1'b0}}};
   localparam [QUEUE_COUNT_W-1:0] QUEUE_DEPTH = 2;
   localparam [DEFICIT_W-1:0] WEIGHT_PAM4 = 2;
   localparam [DEFICIT_W-1:0] WEIGHT_NRZ = 1;
@@ -62,9 +64,9 @@ module gfl_spray_dispatch #(
   input wire [NL-1:0] cfg_lane_rst;
   input wire [GFL_STATUS_MASK_W-1:0] ex_far_locked;
   input wire [GFL_STATUS_MASK_W-1:0] ex_far_healthy;
-  input wire [GFL_STATUS_RELOCKS_W-1:0] ex_far_relock;
-  input wire ex_far_relock_valid;
+  input wire [GFL_STATUS_LASTS_W-1:0] ex_far_last;
   input wire [NL-1:0] enc_slot_req;
+  input wire [NL*GFL_LF_COUNT_W-1:0] enc_next_count;
   input wire [NL*QUEUE_COUNT_W-1:0] lane_count;
   input wire [NL*QUEUE_COUNT_W-1:0] lane_count_next;
   input wire [NL-1:0] ctrl_busy;  // lanes held for a waiting control flit
@@ -141,38 +143,41 @@ module gfl_spray_dispatch #(
 
   // RELOCK WAIT
   // A far RX that has not yet seen a lane stop still reports it locked to the
-  // old stream, and the STATUS that reports its loss of lock can be lost. A
-  // stopped lane is therefore held back from DATA and NAK until a STATUS shows
-  // it locked with a lock count other than the one held while it was stopped.
-  // Counts read zero after a flush until the first STATUS, so a count held
-  // then is marked invalid and the next far lock lets the lane through.
+  // old stream, and may never lose lock when the zeros fill the cut codeword
+  // exactly. A stopped lane is held back from DATA and NAK until a STATUS
+  // names a codeword of the restarted stream, a last count from the base up
+  // to one below the framer's next count. Counts run on across a stop, so
+  // every count of the old stream lies below the base. The base trails the
+  // framer by at most half the count range, so a long wait cannot wrap it.
   wire [NL-1:0] relocked;
 
   genvar lane_index;
   generate
     for (lane_index = 0; lane_index < NL; lane_index = lane_index + 1) begin : g_relock
-      reg [RELOCK_W-1:0] held_q;
-      reg held_valid_q;
-      wire [RELOCK_W-1:0] far_count = ex_far_relock[lane_index*RELOCK_W+:RELOCK_W];
+      reg [COUNT_W-1:0] base_q;
+      wire [COUNT_W-1:0] next_count = enc_next_count[lane_index*COUNT_W+:COUNT_W];
+      wire [LAST_W-1:0] far_last = ex_far_last[lane_index*LAST_W+:LAST_W];
+      wire [COUNT_W-1:0] far_count = far_last[COUNT_W-1:0];
+      wire [COUNT_W-1:0] span = next_count - base_q;
+      wire [COUNT_W-1:0] far_ahead = far_count - base_q;
 
       assign relocked[lane_index] = ex_far_locked[lane_index] &&
-          (!held_valid_q || far_count != held_q);
+          far_last[GFL_STATUS_LAST_VALID_BIT] && (far_ahead < span);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          held_q       <= {RELOCK_W{1'b0}};
-          held_valid_q <= 1'b0;
+          base_q <= {COUNT_W{1'b0}};
         end else if (!running[lane_index]) begin
-          held_q       <= far_count;
-          held_valid_q <= ex_far_relock_valid;
+          base_q <= next_count;
+        end else if (span > SPAN_MAX) begin
+          base_q <= base_q + 1'b1;
         end
       end
     end
   endgenerate
 
   wire [NL-1:0] stopping = running_q & ~running;
-  wire [NL-1:0] relock_wait_next = {NL{!lc_flush}} &
-      (stopping | (relock_wait_q & ~(running & relocked)));
+  wire [NL-1:0] relock_wait_next = stopping | (relock_wait_q & ~(running & relocked));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

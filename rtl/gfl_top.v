@@ -137,6 +137,7 @@ module gfl_top #(
 
   // LANE TX
   wire [                 NL-1:0] enc_slot_req;
+  wire [ NL*GFL_LF_COUNT_W-1:0] enc_next_count;
 
   // LANE RX
   wire [                 NL-1:0] al_valid;
@@ -145,6 +146,7 @@ module gfl_top #(
   wire [                 NL-1:0] al_locked;
   wire [                 NL-1:0] al_ev_lock_loss;
   wire [                 NL-1:0] al_cw_stale;
+  wire [                 NL-1:0] al_cw_kept;
   wire [                 NL-1:0] dec_valid;
   wire [      NL*GFL_BEAT_W-1:0] dec_data;
   wire [                 NL-1:0] dec_first;
@@ -169,11 +171,10 @@ module gfl_top #(
   wire [      GFL_NAK_MAP_W-1:0] ex_nak_req_map;
   wire [  GFL_STATUS_MASK_W-1:0] ex_far_locked;
   wire [  GFL_STATUS_MASK_W-1:0] ex_far_healthy;
-  wire [GFL_STATUS_RELOCKS_W-1:0] ex_far_relock;
-  wire                           ex_far_relock_valid;
+  wire [ GFL_STATUS_LASTS_W-1:0] ex_far_last;
   wire [  GFL_STATUS_MASK_W-1:0] ex_local_locked;
   wire [  GFL_STATUS_MASK_W-1:0] ex_local_healthy;
-  wire [GFL_STATUS_RELOCKS_W-1:0] ex_local_relock;
+  wire [ GFL_STATUS_LASTS_W-1:0] ex_local_last;
   wire [                 NL-1:0] ex_lane_healthy;
   wire [      NL*GFL_LANE_W-1:0] ex_lane_id;
   wire                           ex_init_rx_valid;
@@ -332,8 +333,7 @@ module gfl_top #(
       .cfg_window        (cfg_window),
       .ex_far_locked     (ex_far_locked),
       .ex_far_healthy    (ex_far_healthy),
-      .ex_far_relock     (ex_far_relock),
-      .ex_far_relock_valid(ex_far_relock_valid),
+      .ex_far_last       (ex_far_last),
       .sp_rb_wr_valid    (sp_rb_wr_valid),
       .sp_rb_wr_seq      (sp_rb_wr_seq),
       .sp_rb_wr_flit     (sp_rb_wr_flit),
@@ -352,12 +352,13 @@ module gfl_top #(
       .lc_status_num     (lc_status_num),
       .ex_local_locked   (ex_local_locked),
       .ex_local_healthy  (ex_local_healthy),
-      .ex_local_relock   (ex_local_relock),
+      .ex_local_last     (ex_local_last),
       .lc_init_send      (lc_init_send),
       .lc_init_echo_valid(lc_init_echo_valid),
       .lc_init_echo_epoch(lc_init_echo_epoch),
       .lc_init_sender_up (lc_init_sender_up),
       .enc_slot_req      (enc_slot_req),
+      .enc_next_count    (enc_next_count),
       .sp_slot_valid     (sp_slot_valid),
       .sp_slot_flit      (sp_slot_flit),
       .sp_ev_tx_flits    (sp_ev_tx_flits),
@@ -409,7 +410,8 @@ module gfl_top #(
           .sp_slot_valid (sp_slot_valid[lane]),
           .sp_slot_flit  (sp_slot_flit[lane*GFL_FLIT_W+:GFL_FLIT_W]),
           .pma_tx_strobe (pma_tx_strobe[lane]),
-          .pma_tx_data   (pma_tx_data[lane*GFL_BEAT_W+:GFL_BEAT_W])
+          .pma_tx_data   (pma_tx_data[lane*GFL_BEAT_W+:GFL_BEAT_W]),
+          .enc_next_count(enc_next_count[lane*GFL_LF_COUNT_W+:GFL_LF_COUNT_W])
       );
 
       gfl_align u_align (
@@ -431,7 +433,8 @@ module gfl_top #(
           .al_data           (al_data[lane*GFL_BEAT_W+:GFL_BEAT_W]),
           .al_locked         (al_locked[lane]),
           .al_ev_lock_loss   (al_ev_lock_loss[lane]),
-          .al_cw_stale       (al_cw_stale[lane])
+          .al_cw_stale       (al_cw_stale[lane]),
+          .al_cw_kept        (al_cw_kept[lane])
       );
 
       gfl_rs_dec u_rs_dec (
@@ -473,6 +476,7 @@ module gfl_top #(
       .al_locked            (al_locked),
       .al_ev_lock_loss      (al_ev_lock_loss),
       .al_cw_stale          (al_cw_stale),
+      .al_cw_kept           (al_cw_kept),
       .dec_valid            (dec_valid),
       .dec_data             (dec_data),
       .dec_first            (dec_first),
@@ -498,11 +502,10 @@ module gfl_top #(
       .ex_nak_req_map       (ex_nak_req_map),
       .ex_far_locked        (ex_far_locked),
       .ex_far_healthy       (ex_far_healthy),
-      .ex_far_relock        (ex_far_relock),
-      .ex_far_relock_valid  (ex_far_relock_valid),
+      .ex_far_last          (ex_far_last),
       .ex_local_locked      (ex_local_locked),
       .ex_local_healthy     (ex_local_healthy),
-      .ex_local_relock      (ex_local_relock),
+      .ex_local_last        (ex_local_last),
       .ex_lane_healthy      (ex_lane_healthy),
       .ex_lane_id           (ex_lane_id),
       .ex_init_rx_valid     (ex_init_rx_valid),

@@ -10,7 +10,11 @@ module gfl_align_checker (
     input logic dec_cw_done,
     input logic al_cw_stale,
     input logic [2:0] inflight,
-    input logic [2:0] stale_cnt
+    input logic [2:0] stale_cnt,
+    input logic cfg_lane_rst,
+    input logic dec_cw_uncorr,
+    input logic [11:0] dec_cw_count,
+    input logic al_cw_kept
 );
 
   localparam int CW_BEATS = 34;
@@ -77,6 +81,43 @@ module gfl_align_checker (
   assert property (@(posedge clk) disable iff (!rst_n) al_cw_stale |-> !al_locked || $past(
       al_cw_stale
   ));
+
+  // COUNT RULE
+  // A correctable verdict of the current lock keeps the rule when it is the
+  // first after lock or carries the expected count. Any verdict moves the
+  // expected count on.
+  logic have_count;
+  logic [11:0] expected_count;
+  wire verdict = dec_cw_done && !al_cw_stale;
+  wire correctable = verdict && !dec_cw_uncorr;
+  wire keeps = al_locked && correctable && (!have_count || dec_cw_count == expected_count);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      have_count <= 1'b0;
+      expected_count <= '0;
+    end else if (cfg_lane_rst || !al_locked) begin
+      have_count <= 1'b0;
+    end else if (keeps) begin
+      have_count <= 1'b1;
+      expected_count <= dec_cw_count + 1'b1;
+    end else if (correctable) begin
+      have_count <= 1'b0;
+    end else if (verdict) begin
+      expected_count <= expected_count + 1'b1;
+    end
+  end
+
+  a_kept :
+  assert property (@(posedge clk) disable iff (!rst_n || cfg_lane_rst)
+      ##1 !$past(cfg_lane_rst) |-> al_cw_kept == $past(keeps))
+  else $error("kept flag %b, count rule gives %b", al_cw_kept, $past(keeps));
+
+  a_count_break_unlocks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      al_locked && correctable && have_count && dec_cw_count != expected_count |=> !al_locked)
+  else $error("codeword count %0d where %0d was expected, lane still locked", $past(dec_cw_count),
+               $past(expected_count));
 
 endmodule
 

@@ -11,7 +11,9 @@ module gfl_fec_enc_checker (
     input logic pop,
     input logic [1:0] buf_count,
     input logic pma_tx_strobe,
-    input logic [159:0] pma_tx_data
+    input logic [159:0] pma_tx_data,
+    input logic at_lane_field,
+    input logic [11:0] enc_next_count
 );
 
   localparam int MIN_REQ_GAP = 6;
@@ -36,6 +38,15 @@ module gfl_fec_enc_checker (
 
   a_req_gap :
   assert property (@(posedge clk) disable iff (!rst_n) enc_slot_req |-> since_req >= MIN_REQ_GAP);
+
+  // CODEWORD COUNT
+  // The count runs on across a stop and steps only with a lane field built
+  a_count_steps :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ##1 enc_next_count == $past(enc_next_count) + 12'($past(issue && at_lane_field)));
+
+  a_count_held_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n) !running |=> $stable(enc_next_count));
 
   a_req_running :
   assert property (@(posedge clk) disable iff (!rst_n) !running |=> !enc_slot_req);

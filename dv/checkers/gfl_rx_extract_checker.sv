@@ -149,8 +149,7 @@ module gfl_rx_extract_checker #(
     input logic lc_lanes_idle,
     input logic [7:0] ex_far_locked,
     input logic [7:0] ex_far_healthy,
-    input logic [31:0] ex_far_relock,
-    input logic ex_far_relock_valid,
+    input logic [103:0] ex_far_last,
     input logic [15:0] status_num_q,
     input logic status_num_valid_q,
     input logic [11:0] mark_q[NUM_LANES],
@@ -357,7 +356,7 @@ module gfl_rx_extract_checker #(
   logic [1:0] status_pass;
   logic [1:0] status_older;
   logic [15:0] status_num[2];
-  logic [47:0] status_masks[2];  // lock counts and both masks
+  logic [119:0] status_masks[2];  // last counts and both masks
 
   wire epoch_new = lc_peer_epoch_valid && (!peer_valid_last || peer_epoch_last != lc_peer_epoch);
   wire shadow_kept = shadow_valid && !epoch_new && !lc_lanes_idle;
@@ -368,7 +367,8 @@ module gfl_rx_extract_checker #(
       logic [15:0] ahead;
       flit = s1_flit[p*FLIT_W+:FLIT_W];
       status_num[p] = flit[48+:16];
-      status_masks[p] = {flit[64+:32], flit[32+:16]};
+      for (int id = 7; id >= 0; id--) status_masks[p][16+id*13+:13] = flit[64+id*16+:13];
+      status_masks[p][15:0] = flit[32+:16];
       status_good[p] = flit_good[p] && flit[26:24] == 3'd3 && !lc_flush &&
           lc_peer_epoch_valid && flit[29:28] == lc_peer_epoch;
       ahead = status_num[p] - shadow_num;
@@ -400,12 +400,11 @@ module gfl_rx_extract_checker #(
     end
   end
 
-  logic [47:0] far_last;
-  logic [47:0] far_kept;
+  logic [119:0] far_last;
+  logic [119:0] far_kept;
   logic far_update;
   logic flush_last;
-  logic far_known;  // a STATUS passed since the last flush
-  wire [47:0] far_now = {ex_far_relock, ex_far_healthy, ex_far_locked};
+  wire [119:0] far_now = {ex_far_last, ex_far_healthy, ex_far_locked};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -413,9 +412,7 @@ module gfl_rx_extract_checker #(
       far_kept   <= '0;
       far_update <= 1'b0;
       flush_last <= 1'b0;
-      far_known  <= 1'b0;
     end else begin
-      far_known  <= !lc_flush && (far_known || (|status_pass));
       far_last   <= far_now;
       far_kept   <= keep_second ? status_masks[1] : status_masks[0];
       far_update <= |status_pass;
@@ -431,15 +428,11 @@ module gfl_rx_extract_checker #(
   a_far_lanes_value :
   assert property (@(posedge clk) disable iff (!rst_n)
       far_update && !flush_last |-> far_now == far_kept)
-  else $error("far masks and lock counts %012h differ from the passing STATUS (%012h)", far_now, far_kept);
+  else $error("far masks and last counts %030h differ from the passing STATUS (%030h)", far_now, far_kept);
 
   a_far_lanes_flush :
   assert property (@(posedge clk) disable iff (!rst_n) flush_last |-> far_now == '0)
-  else $error("FAR_LANES or the far lock counts not cleared by a flush");
-
-  a_far_relock_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) ex_far_relock_valid == far_known)
-  else $error("far lock counts valid %b where %b", ex_far_relock_valid, far_known);
+  else $error("FAR_LANES or the far last counts not cleared by a flush");
 
   a_status_kept :
   assert property (@(posedge clk) disable iff (!rst_n)

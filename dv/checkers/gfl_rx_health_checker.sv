@@ -9,7 +9,7 @@ module gfl_rx_health_checker #(
     parameter int LANE_W = 3,
     parameter int FIELD_W = 20,
     parameter int MASK_W = 8,
-    parameter int RELOCK_W = 4
+    parameter int LAST_W = 13
 ) (
     input logic clk,
     input logic rst_n,
@@ -21,6 +21,7 @@ module gfl_rx_health_checker #(
     input logic [NUM_LANES-1:0] al_locked,
     input logic [NUM_LANES-1:0] al_ev_lock_loss,
     input logic [NUM_LANES-1:0] al_cw_stale,
+    input logic [NUM_LANES-1:0] al_cw_kept,
     input logic [NUM_LANES-1:0] dec_valid,
     input logic [NUM_LANES-1:0] dec_last,
     input logic [NUM_LANES-1:0] dec_uncorr,
@@ -32,7 +33,7 @@ module gfl_rx_health_checker #(
     input logic [NUM_LANES*LANE_W-1:0] ex_lane_id,
     input logic [MASK_W-1:0] ex_local_locked,
     input logic [MASK_W-1:0] ex_local_healthy,
-    input logic [MASK_W*RELOCK_W-1:0] ex_local_relock
+    input logic [MASK_W*LAST_W-1:0] ex_local_last
 );
 
   // WINDOW MODEL
@@ -184,30 +185,64 @@ module gfl_rx_health_checker #(
         "far lane ID healthy and not locked, masks %02h %02h", ex_local_healthy, ex_local_locked
     );
 
-  // LOCK COUNTS
-  // A far lane ID's count steps by one in the cycle its locked mask bit rises
-  // and holds otherwise, so a STATUS never shows a lock without its count.
-  genvar id;
-  generate
-    for (id = 0; id < MASK_W; id++) begin : g_relock
-      wire [RELOCK_W-1:0] count = ex_local_relock[id*RELOCK_W+:RELOCK_W];
-      logic [RELOCK_W-1:0] count_q;
-      logic locked_q;
+  // LAST COUNTS
+  // A correctable verdict with a lane field other than zero gives its count
+  // when the aligner finds it kept the count rule a cycle later. The count
+  // of a far lane ID is that of the first lane in order that learnt the ID.
+  localparam int COUNT_W = LAST_W - 1;
 
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          count_q  <= '0;
-          locked_q <= 1'b0;
-        end else begin
-          count_q  <= count;
-          locked_q <= ex_local_locked[id];
+  logic [NUM_LANES-1:0] candidate;
+  logic [COUNT_W-1:0] candidate_count[NUM_LANES];
+  logic [NUM_LANES-1:0] last_valid;
+  logic [COUNT_W-1:0] last_count[NUM_LANES];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      candidate <= '0;
+      last_valid <= '0;
+      for (int l = 0; l < NUM_LANES; l++) begin
+        candidate_count[l] <= '0;
+        last_count[l] <= '0;
+      end
+    end else begin
+      for (int l = 0; l < NUM_LANES; l++) begin
+        candidate[l] <= dec_valid[l] && dec_last[l] && !al_cw_stale[l] && !dec_uncorr[l] &&
+            dec_lane_field[l*FIELD_W+:FIELD_W] != '0;
+        candidate_count[l] <= dec_lane_field[l*FIELD_W+8+:COUNT_W];
+        if (cfg_lane_rst[l] || !al_locked[l]) begin
+          last_valid[l] <= 1'b0;
+        end else if (candidate[l] && al_cw_kept[l]) begin
+          last_valid[l] <= 1'b1;
+          last_count[l] <= candidate_count[l];
         end
       end
+    end
+  end
 
-      a_relock_count :
+  logic [MASK_W*LAST_W-1:0] expected_last;
+
+  always_comb begin
+    expected_last = '0;
+    for (int id = MASK_W - 1; id >= 0; id--) begin
+      for (int l = NUM_LANES - 1; l >= 0; l--) begin
+        if (id_valid_q[l] && lane_id[l] == LANE_W'(id)) begin
+          expected_last[id*LAST_W+:LAST_W] = {last_valid[l], last_count[l]};
+        end
+      end
+    end
+  end
+
+  a_last_counts :
+  assert property (@(posedge clk) disable iff (!rst_n) ex_local_last == expected_last)
+  else $error("last counts %026h where %026h", ex_local_last, expected_last);
+
+  genvar id;
+  generate
+    for (id = 0; id < MASK_W; id++) begin : g_last
+      a_last_valid_locked :
       assert property (@(posedge clk) disable iff (!rst_n)
-          count == count_q + RELOCK_W'(ex_local_locked[id] && !locked_q))
-      else $error("far lane ID %0d lock count %0d, was %0d", id, count, count_q);
+          ex_local_last[id*LAST_W+LAST_W-1] |-> ex_local_locked[id])
+      else $error("far lane ID %0d last count valid while not in the locked mask", id);
     end
   endgenerate
 
@@ -223,5 +258,5 @@ bind gfl_rx_health gfl_rx_health_checker #(
     .LANE_W(GFL_LANE_W),
     .FIELD_W(GFL_LF_W),
     .MASK_W(GFL_STATUS_MASK_W),
-    .RELOCK_W(GFL_STATUS_RELOCK_W)
+    .LAST_W(GFL_STATUS_LAST_W)
 ) u_chk (.*);

@@ -20,8 +20,8 @@ module gfl_spray_checker #(
     input wire [  NUM_LANES-1:0] cfg_lane_rst,
     input wire [            7:0] ex_far_locked,
     input wire [            7:0] ex_far_healthy,
-    input wire [           31:0] ex_far_relock,
-    input wire                   ex_far_relock_valid,
+    input wire [          103:0] ex_far_last,
+    input wire [NUM_LANES*12-1:0] enc_next_count,
     input wire [            1:0] sp_rb_wr_valid,
     input wire [           23:0] sp_rb_wr_seq,
     input wire [           11:0] sp_next_seq,
@@ -280,10 +280,9 @@ module gfl_spray_checker #(
   logic [NL-1:0] locked_p;
   logic [NL-1:0] healthy_p;
   logic [NL-1:0] data_en_p;
-  logic [NL-1:0] unseen_q;  // stopped lanes the far RX has not been seen to lock again
+  logic [NL-1:0] unseen_q;  // stopped lanes not yet seen in a far last count
   logic [NL-1:0] unseen_p;
-  logic [3:0] held[NL];  // far lock count while the lane was last stopped
-  logic [NL-1:0] held_known;
+  logic [11:0] base[NL];  // oldest count of the restarted stream still awaited
   logic [NL-1:0] far_newer;
 
   wire  [NL-1:0] running_now = cfg_lane_tx_en & ~cfg_lane_rst;
@@ -296,30 +295,43 @@ module gfl_spray_checker #(
     unseen_p  <= unseen_q;
   end
 
+  // A far last count names the restarted stream when it lies from the base
+  // up to one below the framer's next count
   always_comb begin
     for (int l = 0; l < NL; l++) begin
-      far_newer[l] = ex_far_locked[l] && (!held_known[l] || ex_far_relock[4*l+:4] != held[l]);
+      logic [11:0] next;
+      logic [11:0] far;
+      next = enc_next_count[12*l+:12];
+      far = ex_far_last[13*l+:12];
+      far_newer[l] = ex_far_locked[l] && ex_far_last[13*l+12] &&
+          (12'(far - base[l]) < 12'(next - base[l]));
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       unseen_q <= '0;
-      held_known <= '0;
-      for (int l = 0; l < NL; l++) held[l] <= '0;
+      for (int l = 0; l < NL; l++) base[l] <= '0;
     end else begin
-      if (lc_flush) begin
-        unseen_q <= '0;
-      end else begin
-        unseen_q <= (unseen_q & ~(running_now & far_newer)) | (running_p & ~running_now);
-      end
+      unseen_q <= (unseen_q & ~(running_now & far_newer)) | (running_p & ~running_now);
       for (int l = 0; l < NL; l++) begin
         if (!running_now[l]) begin
-          held[l] <= ex_far_relock[4*l+:4];
-          held_known[l] <= ex_far_relock_valid;
+          base[l] <= enc_next_count[12*l+:12];
+        end else if (12'(enc_next_count[12*l+:12] - base[l]) > 12'd2048) begin
+          base[l] <= base[l] + 1'b1;
         end
       end
     end
+  end
+
+  // Once the lane runs, the restarted stream's counts come after the base
+  // and every old count lies below it
+  for (genvar l = 0; l < NL; l++) begin : g_base
+    a_base_span :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        running_now[l] |-> 12'(enc_next_count[12*l+:12] - base[l]) <= 12'd2049)
+    else $error("lane %0d framer count %0d more than 2049 past the base %0d", l,
+                enc_next_count[12*l+:12], base[l]);
   end
 
   wire [NL-1:0] far_locked_p = running_p & locked_p & ~unseen_p;
@@ -359,10 +371,11 @@ module gfl_spray_checker #(
       ##1 (|new_rule) |-> (write_nak & ~data_en_p) == '0)
   else $error("NAK on lanes %b, off the far-locked data lanes %b", write_nak, new_rule);
 
-  // A restarted lane waits for a far lock newer than the one held while it was stopped
+  // A restarted lane waits for a far last count of its restarted stream
   assert property (@(posedge clk) disable iff (!rst_n)
       ##1 ((data_write | write_nak) & unseen_p) == '0)
-  else $error("DATA or NAK on lanes %b before a far relock", data_write | write_nak);
+  else $error("DATA or NAK on lanes %b before the far RX reported the restarted stream",
+               data_write | write_nak);
 
   // NAK COPIES
   // Every accepted NAK request is written exactly twice. The copies share a

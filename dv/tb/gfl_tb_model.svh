@@ -125,7 +125,7 @@ class gfl_tb_dir_model;
   // other than UP, and the masks and lock counts of every number, so that
   // copies agree
   int status_last[8];
-  bit [47:0] status_fields[int];
+  bit [143:0] status_fields[int];
   longint status_sent_at[int];
   longint status_checked;
   gfl_tb_status_rx_t status_rx[$];  // good STATUS flits at the far RX, in arrival order
@@ -645,7 +645,7 @@ class gfl_tb_dir_model;
   // masks are compared only between copies that close
   function void check_status_sent(gfl_lane_model lane, gfl_ref_flit_t flit);
     int number = int'(flit.payload[GFL_STATUS_NUM_LSB+:GFL_STATUS_NUM_W]);
-    bit [47:0] fields = {flit.payload[GFL_STATUS_RELOCK_LSB+:GFL_STATUS_RELOCKS_W], flit.payload[15:0]};
+    bit [143:0] fields = {flit.payload[GFL_STATUS_LAST_LSB+:GFL_STATUS_MASK_W*GFL_STATUS_LAST_STRIDE], flit.payload[15:0]};
     int last = status_last[lane.lane];
     status_checked++;
     if (last >= 0 && (number == last || 16'(number - last) >= 16'd32768)) begin
@@ -653,7 +653,7 @@ class gfl_tb_dir_model;
     end
     status_last[lane.lane] = number;
     if (status_fields.exists(number) && flit.cycle - status_sent_at[number] < 2000 && status_fields[number] != fields) begin
-      env.error($sformatf("%s: lane %0d STATUS %0d with lock counts and masks 0x%012h, another copy had 0x%012h",
+      env.error($sformatf("%s: lane %0d STATUS %0d with last counts and masks 0x%036h, another copy had 0x%036h",
                           name, lane.lane, number, fields, status_fields[number]));
     end
     status_fields[number] = fields;

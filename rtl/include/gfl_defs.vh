@@ -51,9 +51,11 @@ localparam integer GFL_STATUS_HEALTHY_LSB = 8;
 localparam integer GFL_STATUS_MASK_W = 8;
 localparam integer GFL_STATUS_NUM_LSB = 16;  // STATUS number, mod 65536
 localparam integer GFL_STATUS_NUM_W = 16;
-localparam integer GFL_STATUS_RELOCK_LSB = 32;  // lock count of far lane ID j at 32 + 4j
-localparam integer GFL_STATUS_RELOCK_W = 4;  // per far lane ID, mod 16
-localparam integer GFL_STATUS_RELOCKS_W = GFL_STATUS_MASK_W * GFL_STATUS_RELOCK_W;
+localparam integer GFL_STATUS_LAST_LSB = 32;  // last count of far lane ID j at 32 + 16j
+localparam integer GFL_STATUS_LAST_STRIDE = 16;
+localparam integer GFL_STATUS_LAST_W = 13;  // codeword count [11:0] and valid bit [12]
+localparam integer GFL_STATUS_LAST_VALID_BIT = 12;
+localparam integer GFL_STATUS_LASTS_W = GFL_STATUS_MASK_W * GFL_STATUS_LAST_W;
 
 // INIT PAYLOAD (payload bit positions)
 localparam integer GFL_INIT_EPOCH_LSB = 0;

@@ -311,7 +311,9 @@ package gfl_ref_pkg;
           allowed[GFL_STATUS_LOCKED_LSB+:GFL_STATUS_MASK_W] = '1;
           allowed[GFL_STATUS_HEALTHY_LSB+:GFL_STATUS_MASK_W] = '1;
           allowed[GFL_STATUS_NUM_LSB+:GFL_STATUS_NUM_W] = '1;
-          allowed[GFL_STATUS_RELOCK_LSB+:GFL_STATUS_RELOCKS_W] = '1;
+          for (int id = 0; id < GFL_STATUS_MASK_W; id++) begin
+            allowed[GFL_STATUS_LAST_LSB+id*GFL_STATUS_LAST_STRIDE+:GFL_STATUS_LAST_W] = '1;
+          end
         end
         GFL_TYPE_INIT: begin
           allowed = '0;
