@@ -59,10 +59,12 @@ module tb_fec_enc;
     return slot * GFL_FLIT_W / GFL_BEAT_W;
   endfunction
 
-  function automatic logic [GFL_BEAT_W-1:0] expected_beat(int unsigned cw, int beat);
+  // Codeword cw of the stream takes the flits of vector cw and carries count
+  function automatic logic [GFL_BEAT_W-1:0] expected_beat(int unsigned cw, int beat,
+                                                          int unsigned count);
     int unsigned v = cw % VEC_CW;
     logic [GFL_BEAT_W-1:0] e = vec_beats[v*GFL_CW_BEATS+beat];
-    logic [COUNT_BITS-1:0] flipped = COUNT_BITS'(cw) ^ COUNT_BITS'(v);
+    logic [COUNT_BITS-1:0] flipped = COUNT_BITS'(count) ^ COUNT_BITS'(v);
     if (beat >= GFL_PAR_BEAT) begin
       for (int j = 0; j < COUNT_BITS; j++) begin
         if (flipped[j]) begin
@@ -157,6 +159,8 @@ module tb_fec_enc;
   logic exp_at_marker;
   int exp_beat;
   int unsigned exp_cw;
+  logic [COUNT_BITS-1:0] exp_count;
+  logic [COUNT_BITS-1:0] start_count;  // count of the next stream's first codeword
   int exp_cw_in_ivl;
   int exp_ivl;
   int unsigned cw_checked;
@@ -168,6 +172,17 @@ module tb_fec_enc;
   int lat_max;
   longint lat_sum;
   int lat_count;
+
+  // The count runs on across a stop. The framer builds one beat ahead of
+  // the beat it shows, so a stop that shows beat 31 or later has already
+  // built that codeword's lane field and moved the count on.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      start_count <= '0;
+    end else if (running_prev && !running && streaming) begin
+      start_count <= exp_count + COUNT_BITS'(!exp_at_marker && exp_beat >= GFL_PAR_BEAT - 1);
+    end
+  end
 
   always @(posedge clk) begin
     running_prev <= running;
@@ -187,6 +202,7 @@ module tb_fec_enc;
           exp_at_marker <= 1'b0;
           exp_beat <= 0;
           exp_cw <= 0;
+          exp_count <= start_count;
           exp_cw_in_ivl <= 0;
           exp_ivl <= (cfg_marker_ivl == 0) ? 4096 : int'(cfg_marker_ivl);
         end else if (pma_tx_data != '0) begin
@@ -201,7 +217,7 @@ module tb_fec_enc;
         exp_at_marker <= 1'b0;
         exp_ivl <= (cfg_marker_ivl == 0) ? 4096 : int'(cfg_marker_ivl);
       end else begin
-        automatic logic [GFL_BEAT_W-1:0] e = expected_beat(exp_cw, exp_beat);
+        automatic logic [GFL_BEAT_W-1:0] e = expected_beat(exp_cw, exp_beat, exp_count);
         if (pma_tx_data != e) begin
           fail($sformatf(
                "codeword %0d beat %0d: expected %h, seen %h", exp_cw, exp_beat, e, pma_tx_data));
@@ -222,6 +238,7 @@ module tb_fec_enc;
         if (exp_beat == GFL_CW_BEATS - 1) begin
           exp_beat <= 0;
           exp_cw <= exp_cw + 1;
+          exp_count <= exp_count + 1'b1;
           cw_checked <= cw_checked + 1;
           if (exp_cw_in_ivl + 1 == exp_ivl) begin
             exp_cw_in_ivl <= 0;

@@ -122,8 +122,8 @@ class gfl_tb_dir_model;
 
   // STATUS NUMBERS
   // Per TX lane the last number since the sender last sent INIT from a state
-  // other than UP, and the masks and lock counts of every number, so that
-  // copies agree
+  // other than UP, and the masks and last counts of every number of the
+  // session, so that copies agree
   int status_last[8];
   bit [143:0] status_fields[int];
   longint status_sent_at[int];
@@ -637,7 +637,12 @@ class gfl_tb_dir_model;
                             flit.payload[5:0], down_epoch[i]));
       end
     end
-    if (flit.ftype == GFL_TYPE_INIT && !flit.payload[GFL_INIT_SENDER_UP_BIT]) status_last[lane.lane] = -1;
+    // A sender that is not UP starts a new numbering, and the last counts
+    // of its next STATUS 0 need not match those of the one before
+    if (flit.ftype == GFL_TYPE_INIT && !flit.payload[GFL_INIT_SENDER_UP_BIT]) begin
+      status_last[lane.lane] = -1;
+      status_fields.delete();
+    end
     if (flit.ftype == GFL_TYPE_STATUS) check_status_sent(lane, flit);
   endfunction
 
