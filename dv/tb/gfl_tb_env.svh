@@ -60,6 +60,7 @@ class gfl_tb_env;
   bit [7:0] tx_en_shadow[2];
   bit [7:0] lane_rst_shadow[2];
   int ivl_shadow[2];
+  int window_shadow[2];
 
   // MEASUREMENTS
   longint probe_accept;
@@ -108,7 +109,7 @@ class gfl_tb_env;
       for (int l = 0; l < 8; l++) begin
         lanes[id][l] = new($sformatf("%s lane %0d", id == 0 ? "A to B" : "B to A", l), id, l,
                            vif[id], vif[1-id], this, seed);
-        lanes[id][l].restart(GFL_RST_MARKER_IVL);
+        lanes[id][l].restart(GFL_RST_MARKER_IVL, 1'b1);
       end
     end
     begin
@@ -155,6 +156,7 @@ class gfl_tb_env;
       data_mask_change[id] = -1;
       tx_en_shadow[id] = GFL_RST_LANE_TX_EN;
       ivl_shadow[id] = GFL_RST_MARKER_IVL;
+      window_shadow[id] = GFL_RST_WINDOW;
     end
   endfunction
 
@@ -203,7 +205,27 @@ class gfl_tb_env;
       for (int l = 0; l < 8; l++) lanes[id][l].capture(cycle, vif[id].pma_tx_strobe[l]);
     end
     for (int d = 0; d < 2; d++) foreach (share[d][v]) if (share[d][v] != null) share[d][v].step(cycle);
+    check_progress();
     gfl_tb_cover::sample_cycle(this);
+  endfunction
+
+  // HELD LANES
+  function void check_progress();
+    bit quiet = !soft_reset[0] && !soft_reset[1] && reset_hold[0] == 0 && reset_hold[1] == 0;
+    longint last_init = -1;
+    for (int id = 0; id < 2; id++) begin
+      int sent = model[id].init_cycle.size();
+      if (sent > 0 && model[id].init_cycle[sent-1] > last_init) last_init = model[id].init_cycle[sent-1];
+    end
+    for (int d = 0; d < 2; d++) begin
+      bit [7:0] data_lanes = tx_en_shadow[d] & ~lane_rst_shadow[d] & data_mask[d][7:0];
+      bit settled = data_mask_change[d] < 0 || cycle > data_mask_change[d] + 200;
+      model[d].check_progress(cycle, data_lanes, window_shadow[d], quiet && settled, last_init);
+    end
+  endfunction
+
+  function void lane_started(gfl_lane_model lane, bit from_reset);
+    model[lane.dir].lane_started(lane.lane, from_reset, cycle);
   endfunction
 
   function void drive();
@@ -273,6 +295,7 @@ class gfl_tb_env;
   endfunction
 
   function void codeword_sent(gfl_lane_model lane, ref gfl_ref_flit_t flits[$]);
+    if (flits.size() > 0) model[lane.dir].lane_codeword(lane.lane, flits[0].cw_count);
     foreach (flits[k]) begin
       model[lane.dir].tx_flit(lane, flits[k], cycle);
       cover_slot_type[lane.dir][lane.lane][flits[k].slot][flits[k].ftype]++;
@@ -337,11 +360,13 @@ class gfl_tb_env;
           end
         end
         GFL_REG_MARKER_IVL: ivl_shadow[id] = int'(req.wdata[11:0]);
+        GFL_REG_WINDOW: window_shadow[id] = int'(req.wdata[10:0]);
         default: ;
       endcase
     end
     case (req.action)
       GFL_APB_ACT_SOFT_RESET: begin
+        if (req.action_arg[0]) model[id].forget_status();
         soft_reset[id] = req.action_arg[0];
         soft_reset_since[id] = cycle;
       end
@@ -374,7 +399,9 @@ class gfl_tb_env;
     tx_en_shadow[id] = GFL_RST_LANE_TX_EN;
     lane_rst_shadow[id] = 8'h00;
     ivl_shadow[id] = GFL_RST_MARKER_IVL;
-    for (int l = 0; l < 8; l++) lanes[id][l].restart(GFL_RST_MARKER_IVL);
+    window_shadow[id] = GFL_RST_WINDOW;
+    model[id].forget_status();
+    for (int l = 0; l < 8; l++) lanes[id][l].restart(GFL_RST_MARKER_IVL, 1'b1);
     soft_reset[id] = 1'b0;
     while (reset_hold[id] > 0) @(posedge vif[0].clk);
     clocks(2);

@@ -74,6 +74,7 @@ class gfl_lane_model;
   // TX STREAM TRACKING
   bit running;  // enabled and out of lane reset, as last written
   bit tracking;
+  int stop_left;  // cycles of the stream still to come after a stop was written
   int marker_ivl;
   int period;
   int pos;
@@ -158,20 +159,22 @@ class gfl_lane_model;
 
   // The next beat of the TX lane is a marker: after reset, enable or lane
   // soft reset.
-  function void restart(int ivl);
+  function void restart(int ivl, bit from_reset = 1'b0);
     running = 1'b1;
     tracking = 1'b0;
+    stop_left = 0;
     marker_ivl = ivl;
     period = 34 * ivl + 1;
     decoder.set_marker_ivl(ivl);
-    decoder.restart();
+    decoder.restart(from_reset);
+    env.lane_started(this, from_reset);
   endfunction
 
-  // The lane was disabled or put in lane reset; what it sends until it runs
-  // again is not decoded, since the stop takes a few cycles to reach it.
+  // The lane was disabled or put in lane reset by a write that completed at
+  // this edge. The beat of this cycle and the one shown in the next cycle
+  // still belong to the stream, and the zeros after them are not decoded.
   function void stop();
-    running = 1'b0;
-    tracking = 1'b0;
+    stop_left = 2;
   endfunction
 
   function bit is_marker(bit [159:0] beat);
@@ -282,9 +285,20 @@ class gfl_lane_model;
 
   // TX SIDE (rising edge)
   function void capture(longint cycle, bit strobe);
+    if (strobe) take_beat(cycle);
+    if (stop_left == 0) return;
+    stop_left--;
+    if (stop_left == 1) begin
+      decoder.stop();
+    end else begin
+      running = 1'b0;
+      tracking = 1'b0;
+    end
+  endfunction
+
+  function void take_beat(longint cycle);
     gfl_lane_entry_t entry;
     bit [159:0] beat;
-    if (!strobe) return;
     beat = tx_vif.pma_tx_data[lane*160+:160];
     beats_taken++;
     entry.beat = beat;
@@ -308,7 +322,7 @@ class gfl_lane_model;
           tracker_errors++;
           env.error($sformatf("%s: no marker at the marker position of the TX stream", name));
           tracking = 1'b0;
-          decoder.restart();
+          decoder.lose_sync();
         end
       end else begin
         entry.beat_idx = (pos - 1) % 34;
@@ -321,7 +335,7 @@ class gfl_lane_model;
       end
       if (tracking) decoder.push_beat(beat, cycle);
     end
-    if (running && tracking) request_ahead(cycle);
+    if (running && tracking && stop_left == 0) request_ahead(cycle);
     line.push_back(entry);
     if (entry.beat_idx == 33) codeword_done(cycle);
   endfunction

@@ -2,6 +2,7 @@
 typedef struct {
   int number;
   bit [15:0] masks;
+  bit [GFL_TB_STATUS_LASTS_W-1:0] lasts;
   bit [1:0] epoch;
   int tx_lane;
   longint rx_cycle;
@@ -122,15 +123,42 @@ class gfl_tb_dir_model;
 
   // STATUS NUMBERS
   // Per TX lane the last number since the sender last sent INIT from a state
-  // other than UP, and the masks and lock counts of every number, so that
+  // other than UP, and the masks and last counts of every number, so that
   // copies agree
   int status_last[8];
-  bit [47:0] status_fields[int];
+  bit [GFL_TB_STATUS_LASTS_W+15:0] status_fields[int];
   longint status_sent_at[int];
   longint status_checked;
   gfl_tb_status_rx_t status_rx[$];  // good STATUS flits at the far RX, in arrival order
 
   gfl_tb_health_model health;  // far RX lanes, when a test follows them
+
+  // RESTARTED LANES
+  // A TX lane of this sender that runs again after a stop takes no DATA and
+  // no NAK until this sender's RX has taken a STATUS that shows the lane
+  // locked with a valid last count naming a codeword of the restarted stream.
+  bit lane_waiting[8];
+  bit [4095:0] sent_since[8];  // counts the lane sent since it last started
+  longint lane_start[8];
+  longint lane_release[8];  // arrival of the releasing STATUS, -1 for none
+  int hold_breaks[8];  // DATA and NAK on the lane while held, since it started
+  longint released_total;
+  longint hold_checked;
+
+  // STATUS taken at this sender's RX. The number rule is judged against the
+  // last copy taken in the same epoch, and the number is forgotten at an
+  // INIT of another epoch, rst_n and a link soft reset of this end. The
+  // epoch rule is not judged, because the stored peer epoch does not show at
+  // the ports, so a STATUS the RTL refuses can still count as taken here.
+  bit kept_valid;
+  int kept_number;
+  bit [1:0] kept_epoch;
+  bit [7:0] far_locked;
+  longint status_taken;
+
+  // Held-lane progress: cycle the check was armed, -1 when not
+  longint progress_since;
+  longint last_data_tx;
 
   // RECOVERY STAGES
   gfl_tb_recovery_t recovery[longint];
@@ -154,7 +182,10 @@ class gfl_tb_dir_model;
       last_first[l] = -1;
       mark_max[l] = -1;
       status_last[l] = -1;
+      lane_release[l] = -1;
     end
+    progress_since = -1;
+    last_data_tx = -1;
   endfunction
 
   longint trace_index = -1;
@@ -176,6 +207,8 @@ class gfl_tb_dir_model;
     bit in_window = counting && cycle >= window_start;
     if (!flit.crc_ok) env.error($sformatf("%s: lane %0d slot %0d flit with a bad CRC", name, lane.lane, flit.slot));
     check_link_flit(lane, flit);
+    if (flit.ftype inside {GFL_TYPE_DATA, GFL_TYPE_NAK}) check_hold(lane, flit);
+    if (flit.ftype == GFL_TYPE_DATA) last_data_tx = cycle;
     if (epoch_known && anchored && flit.epoch != 2'(epoch)) begin
       env.error($sformatf("%s: lane %0d flit with epoch %0d in a session of epoch %0d", name,
                           lane.lane, flit.epoch, epoch));
@@ -567,6 +600,11 @@ class gfl_tb_dir_model;
   function void summary();
     $display("INFO %s model: %0d first transmissions, %0d marks, %0d NAK bits, %0d replays checked (%0d by ack timeout, %0d unexplained)",
              name, checked_first, checked_marks, checked_nak_bits, checked_replays, timeout_replays, unexplained_replays);
+    $display("INFO %s model: %0d STATUS taken at the sender, %0d lane releases, %0d DATA and NAK checked against the hold",
+             name, status_taken, released_total, hold_checked);
+    for (int l = 0; l < 8; l++) begin
+      if (hold_breaks[l] > 0) $display("INFO %s model: lane %0d carried %0d DATA and NAK while held", name, l, hold_breaks[l]);
+    end
     if (nak_gap_min >= 0) begin
       $display("INFO %s model: NAK to first replay copy %0d to %0d cycles, %0d rounds inside the holdoff", name,
                nak_gap_min, nak_gap_max, held_rounds);
@@ -645,7 +683,7 @@ class gfl_tb_dir_model;
   // masks are compared only between copies that close
   function void check_status_sent(gfl_lane_model lane, gfl_ref_flit_t flit);
     int number = int'(flit.payload[GFL_STATUS_NUM_LSB+:GFL_STATUS_NUM_W]);
-    bit [47:0] fields = {flit.payload[GFL_STATUS_RELOCK_LSB+:GFL_STATUS_RELOCKS_W], flit.payload[15:0]};
+    bit [GFL_TB_STATUS_LASTS_W+15:0] fields = {gfl_ref_status_lasts(flit.payload), flit.payload[15:0]};
     int last = status_last[lane.lane];
     status_checked++;
     if (last >= 0 && (number == last || 16'(number - last) >= 16'd32768)) begin
@@ -653,7 +691,7 @@ class gfl_tb_dir_model;
     end
     status_last[lane.lane] = number;
     if (status_fields.exists(number) && flit.cycle - status_sent_at[number] < 2000 && status_fields[number] != fields) begin
-      env.error($sformatf("%s: lane %0d STATUS %0d with lock counts and masks 0x%012h, another copy had 0x%012h",
+      env.error($sformatf("%s: lane %0d STATUS %0d with last counts and masks 0x%030h, another copy had 0x%030h",
                           name, lane.lane, number, fields, status_fields[number]));
     end
     status_fields[number] = fields;
@@ -670,10 +708,102 @@ class gfl_tb_dir_model;
       gfl_tb_status_rx_t entry;
       entry.number = int'(flit.payload[GFL_STATUS_NUM_LSB+:GFL_STATUS_NUM_W]);
       entry.masks = flit.payload[15:0];
+      entry.lasts = gfl_ref_status_lasts(flit.payload);
       entry.epoch = flit.epoch;
       entry.tx_lane = lane.lane;
       entry.rx_cycle = rx_cycle;
       status_rx.push_back(entry);
+      env.model[1-dir].take_status(entry);
+    end
+    if (flit.ftype == GFL_TYPE_INIT) env.model[1-dir].peer_init(flit.epoch);
+  endfunction
+
+  // RESTARTED LANE CHECKS
+  // After rst_n the lane is not held, after a stop it is until released
+  function void lane_started(int lane, bit from_reset, longint cycle);
+    lane_waiting[lane] = !from_reset;
+    sent_since[lane] = '0;
+    lane_start[lane] = cycle;
+    lane_release[lane] = -1;
+    hold_breaks[lane] = 0;
+  endfunction
+
+  function void lane_codeword(int lane, int count);
+    sent_since[lane][count] = 1'b1;
+  endfunction
+
+  function void forget_status();
+    kept_valid = 1'b0;
+    far_locked = 8'h00;
+  endfunction
+
+  function void peer_init(bit [1:0] init_epoch);
+    if (kept_valid && init_epoch != kept_epoch) kept_valid = 1'b0;
+  endfunction
+
+  // A good STATUS of the peer reached this sender's RX
+  function void take_status(gfl_tb_status_rx_t entry);
+    if (kept_valid && entry.epoch == kept_epoch && 16'(entry.number - kept_number) >= 16'd32768) return;
+    kept_valid = 1'b1;
+    kept_number = entry.number;
+    kept_epoch = entry.epoch;
+    far_locked = entry.masks[7:0];
+    status_taken++;
+    for (int l = 0; l < 8; l++) begin
+      bit [GFL_TB_STATUS_LAST_W-1:0] last = entry.lasts[l*GFL_TB_STATUS_LAST_W+:GFL_TB_STATUS_LAST_W];
+      if (!lane_waiting[l] || !entry.masks[l] || !last[GFL_LF_COUNT_W]) continue;
+      if (!sent_since[l][last[GFL_LF_COUNT_W-1:0]]) continue;
+      lane_waiting[l] = 1'b0;
+      lane_release[l] = entry.rx_cycle;
+      released_total++;
+      $display("INFO %s: lane %0d started at %0d released by STATUS %0d with last count %0d, at the RX at %0d", name, l,
+               lane_start[l], entry.number, last[GFL_LF_COUNT_W-1:0], entry.rx_cycle);
+    end
+  endfunction
+
+  // The restarted stream carries only flits written after the restart,
+  // because the stop discards what was queued or handed to the framer, so
+  // no DATA or NAK in it is excused as in flight. A released lane can take
+  // DATA and NAK two cycles after the cycle the STATUS is taken, which is
+  // after it reaches the RX port, and the slot that takes the flit is
+  // requested 5 beats before its first beat. A first beat within 7 cycles of
+  // the arrival was therefore queued while the lane was held. The RX decode
+  // latency before the STATUS is taken is left as slack.
+  function void check_hold(gfl_lane_model lane, gfl_ref_flit_t flit);
+    int l = lane.lane;
+    string kind = flit.ftype == GFL_TYPE_DATA ? "DATA" : "NAK";
+    hold_checked++;
+    if (!lane_waiting[l] && (lane_release[l] < 0 || flit.first_cycle >= lane_release[l] + 7)) return;
+    hold_breaks[l]++;
+    if (hold_breaks[l] > 1) return;
+    if (lane_waiting[l]) begin
+      env.error($sformatf("%s: lane %0d carried %s %0d (count %0d slot %0d, first beat at %0d) after its restart at %0d, before a STATUS taken showed a codeword of the restarted stream",
+                          name, l, kind, flit.seq, flit.cw_count, flit.slot, flit.first_cycle, lane_start[l]));
+    end else begin
+      env.error($sformatf("%s: lane %0d carried %s %0d (count %0d slot %0d) with its first beat at %0d, too soon after the releasing STATUS reached the RX at %0d",
+                          name, l, kind, flit.seq, flit.cw_count, flit.slot, flit.first_cycle, lane_release[l]));
+    end
+  endfunction
+
+  // A released lane that is the only lane with data enabled must take DATA
+  // while the sender holds an accepted flit not yet sent, its window is
+  // open and neither end sends INIT. The bound allows for the ack timeout
+  // and is far beyond any wait for a slot.
+  function void check_progress(longint cycle, bit [7:0] data_lanes, int window, bit quiet_link, longint last_init);
+    int l = -1;
+    longint bound = 20000 + 2 * ack_timeout;
+    if ($countones(data_lanes) == 1) for (int k = 0; k < 8; k++) if (data_lanes[k]) l = k;
+    if (!anchored || !quiet_link || l < 0 || lane_waiting[l] || !far_locked[l] || highest_accepted <= highest_first ||
+        highest_first - acked >= longint'(window) - 8) begin
+      progress_since = -1;
+      return;
+    end
+    if (progress_since < 0 || last_data_tx > progress_since || last_init > progress_since) begin
+      progress_since = cycle;
+    end else if (cycle - progress_since > bound) begin
+      env.error($sformatf("%s: lane %0d, the only data lane, released and far-locked, took no DATA for %0d cycles with flit %0d accepted and not sent (last sent %0d, acked %0d)",
+                          name, l, cycle - progress_since, highest_first + 1, highest_first, acked));
+      progress_since = cycle;
     end
   endfunction
 

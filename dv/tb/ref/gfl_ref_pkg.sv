@@ -14,6 +14,13 @@ package gfl_ref_pkg;
   );
   import "DPI-C" function int gfl_ref_dpi_rs_syndrome_zero(input bit [GFL_CW_W-1:0] received);
 
+  // STATUS LAST COUNTS
+  // Testbench copies of the payload layout, per far lane ID j at 32 + 16j
+  localparam integer GFL_TB_STATUS_LAST_LSB = 32;
+  localparam integer GFL_TB_STATUS_LAST_STRIDE = 16;
+  localparam integer GFL_TB_STATUS_LAST_W = 13;  // count [11:0], valid bit [12]
+  localparam integer GFL_TB_STATUS_LASTS_W = GFL_STATUS_MASK_W * GFL_TB_STATUS_LAST_W;
+
   typedef struct {
     int lane;
     int cw_count;
@@ -27,6 +34,7 @@ package gfl_ref_pkg;
     bit crc_ok;
     bit slot_valid;
     longint cycle;  // beat that carried the last bit of the flit
+    longint first_cycle;  // beat that carried its first bit
   } gfl_ref_flit_t;
 
   // CODEC
@@ -86,6 +94,21 @@ package gfl_ref_pkg;
     return beat;
   endfunction
 
+  // Count and valid bit of far lane ID j in a STATUS payload
+  function automatic bit [GFL_TB_STATUS_LAST_W-1:0] gfl_ref_status_last(input bit [GFL_PAYLOAD_W-1:0] payload,
+                                                                         input int j);
+    return payload[GFL_TB_STATUS_LAST_LSB+j*GFL_TB_STATUS_LAST_STRIDE+:GFL_TB_STATUS_LAST_W];
+  endfunction
+
+  // Every last count and valid bit, far lane ID 0 lowest
+  function automatic bit [GFL_TB_STATUS_LASTS_W-1:0] gfl_ref_status_lasts(input bit [GFL_PAYLOAD_W-1:0] payload);
+    bit [GFL_TB_STATUS_LASTS_W-1:0] lasts;
+    for (int j = 0; j < GFL_STATUS_MASK_W; j++) begin
+      lasts[j*GFL_TB_STATUS_LAST_W+:GFL_TB_STATUS_LAST_W] = gfl_ref_status_last(payload, j);
+    end
+    return lasts;
+  endfunction
+
   // Slot-valid value a flit of this type must have in the lane field
   function automatic bit gfl_ref_type_valid(input bit [2:0] ftype);
     return ftype != GFL_TYPE_NULL;
@@ -118,29 +141,60 @@ package gfl_ref_pkg;
     local bit [GFL_CW_W-1:0] cw_buffer;
     local longint beat_cycles[GFL_CW_BEATS];
 
+    // Count the next restarted stream must carry in its first lane field
+    local bit resume_known;
+    local int resume_count;
+    local bit started;  // a marker since the lane last started
+    local bit first_cw;  // the next lane field is the first of the stream
+
     function new(string name, int lane, int marker_ivl);
       this.name = name;
       this.lane = lane;
       this.marker_ivl = marker_ivl;
       max_messages = 20;
-      restart();
+      restart(1'b1);
     endfunction
 
     function void set_marker_ivl(int n);
       marker_ivl = n;
     endfunction
 
-    // Lane (re)enabled or reset. A partial codeword is dropped without complaint.
-    function void restart();
+    // Lane started, by rst_n or after a stop. A partial codeword is dropped
+    // without complaint.
+    function void restart(bit from_reset);
+      if (from_reset) begin
+        resume_known = 1;
+        resume_count = 0;
+      end
       in_sync = 1;
       marker_due = 1;
       beat_in_cw = 0;
       cw_since_marker = 0;
-      count_known = 1;
-      next_count = 0;
+      count_known = resume_known;
+      next_count = resume_count;
+      started = 0;
+      first_cw = 1;
       beat_is_marker = 0;
       beat_index = -1;
       beat_cw_count = 0;
+    endfunction
+
+    // Lane stopped after the beats pushed so far, so the next beat is the one
+    // shown in the first stopped cycle. The framer builds one beat ahead, so
+    // when that is beat 31 to 33 the cut codeword has used its count and the
+    // restarted stream takes the next one. A marker belongs to the codeword
+    // after it, and a lane that stops before its first marker keeps its count.
+    function void stop();
+      if (!started) return;
+      resume_known = in_sync && count_known;
+      if (!marker_due && beat_in_cw >= GFL_PAR_BEAT - 1) resume_count = (next_count + 1) % (1 << GFL_LF_COUNT_W);
+      else resume_count = next_count;
+    endfunction
+
+    // The stream position was lost, beats are dropped until the next marker
+    function void lose_sync();
+      in_sync = 0;
+      count_known = 0;
     endfunction
 
     function int error_count(string kind);
@@ -168,6 +222,7 @@ package gfl_ref_pkg;
     // MARKER
     local function void take_marker(bit [GFL_BEAT_W-1:0] beat, int distance, longint cycle);
       markers++;
+      started = 1;
       beat_is_marker = 1;
       in_sync = 1;
       marker_due = 0;
@@ -248,9 +303,13 @@ package gfl_ref_pkg;
              cycle);
       end
       count = int'(lane_field[GFL_LF_COUNT_LSB+:GFL_LF_COUNT_W]);
-      if (count_known && count != next_count) begin
+      if (count_known && count != next_count && first_cw) begin
+        flag("restart_count", $sformatf("first codeword after the lane started, expected %0d, seen %0d",
+                                        next_count, count), cycle);
+      end else if (count_known && count != next_count) begin
         flag("count", $sformatf("expected %0d, seen %0d", next_count, count), cycle);
       end
+      first_cw = 0;
       next_count = (count + 1) % (1 << GFL_LF_COUNT_W);
       count_known = 1;
       slot_bits = lane_field[GFL_LF_SLOTS_LSB+:GFL_FLITS_PER_CW];
@@ -273,6 +332,7 @@ package gfl_ref_pkg;
       longint cycle;
 
       cycle = beat_cycles[(slot * GFL_FLIT_W + GFL_FLIT_W - 1) / GFL_BEAT_W];
+      record.first_cycle = beat_cycles[slot * GFL_FLIT_W / GFL_BEAT_W];
       payload = flit[GFL_PAYLOAD_LSB+:GFL_PAYLOAD_W];
 
       record.lane = lane;
@@ -311,7 +371,9 @@ package gfl_ref_pkg;
           allowed[GFL_STATUS_LOCKED_LSB+:GFL_STATUS_MASK_W] = '1;
           allowed[GFL_STATUS_HEALTHY_LSB+:GFL_STATUS_MASK_W] = '1;
           allowed[GFL_STATUS_NUM_LSB+:GFL_STATUS_NUM_W] = '1;
-          allowed[GFL_STATUS_RELOCK_LSB+:GFL_STATUS_RELOCKS_W] = '1;
+          for (int j = 0; j < GFL_STATUS_MASK_W; j++) begin
+            allowed[GFL_TB_STATUS_LAST_LSB+j*GFL_TB_STATUS_LAST_STRIDE+:GFL_TB_STATUS_LAST_W] = '1;
+          end
         end
         GFL_TYPE_INIT: begin
           allowed = '0;
@@ -322,6 +384,15 @@ package gfl_ref_pkg;
       if ((payload & ~allowed) != '0) begin
         flag("payload", $sformatf("%s: type %0d sets payload bits it does not own",
                                   place(count, slot), record.ftype), cycle);
+      end
+      if (record.ftype == GFL_TYPE_STATUS) begin
+        for (int j = 0; j < GFL_STATUS_MASK_W; j++) begin
+          bit [GFL_TB_STATUS_LAST_W-1:0] last = gfl_ref_status_last(payload, j);
+          if (last[GFL_LF_COUNT_W] && !payload[GFL_STATUS_LOCKED_LSB+j]) begin
+            flag("status_last", $sformatf("%s: valid last count %0d of far lane ID %0d, which is not locked",
+                                          place(count, slot), last[GFL_LF_COUNT_W-1:0], j), cycle);
+          end
+        end
       end
       if (record.ftype == GFL_TYPE_NAK && int'(payload[GFL_NAK_BASE_LSB+:GFL_SEQ_W]) % GFL_NAK_ALIGN != 0)
       begin
