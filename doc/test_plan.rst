@@ -36,10 +36,21 @@ are these:
   chosen codeword and the beat after it to given cycles.
 * A reference lane decoder per TX lane decodes every beat the PHY took
   independently of the RTL. It checks marker places and contents, parity with
-  a C RS codec, the lane field and its count, every CRC with zlib and every
-  slot-valid bit against the flit type, and it records every flit with its
-  lane, slot, type, number or mark, ack, replay flag, epoch and cycle. Any
-  format error fails the test.
+  a C RS codec, the lane field and its count, every CRC with zlib, every
+  slot-valid bit against the flit type and every payload bit a flit type does
+  not own, and it records every flit with its lane, slot, type, number or
+  mark, ack, replay flag, epoch and cycle. Any format error fails the test.
+* The count of a TX lane starts at 0 only after rst_n of its instance. When
+  the lane stops, the decoder takes the beat the lane would have shown in the
+  first stopped cycle, which is the beat after the last one the PHY took up
+  to the access cycle of the write. The first codeword after the restart
+  must carry the count of the codeword that beat belongs to, or the next
+  count when it is beat 31, 32 or 33. A marker belongs to the codeword after
+  it, and a lane stopped before its first marker keeps its count. A beat the
+  PHY takes in the first stopped cycle still belongs to the old stream.
+* A STATUS may carry a valid last count only for a far lane ID that it shows
+  locked, and bits [16j+47:16j+45] and everything above bit 159 of its
+  payload must be zero.
 * An AXI4-Stream driver per TX client sends beats with random gaps and
   slot-valid 11, 01, 10 and 00. Every payload carries its source, a running
   index and a checksum. A monitor per RX client applies random or long
@@ -123,6 +134,30 @@ Selective replay is predicted as follows.
   timeout replays, plus the repeated replays of a number, plus the numbers
   that may have been lost at a lane's loss of lock.
 
+Restarted lanes are checked from the lane streams and the LANE_TX_EN and
+LANE_RST writes:
+
+* A TX lane that runs again after a stop holds no DATA and no NAK in its
+  restarted stream until its own end has received a good STATUS from the
+  peer, on any lane, that shows the lane locked with a valid last count equal
+  to the count of a codeword the lane has sent since the restart. The stop
+  discards every flit queued for the lane, so nothing in the restarted stream
+  counts as in flight. A lane started by rst_n is not held.
+* The first beat of a DATA or NAK after the release must leave more than 2
+  cycles after that STATUS reached the RX port, for the two cycles from the
+  STATUS taken to the first write into the lane queue. The decode latency of
+  the RX and the 5 beats by which the framer requests a slot ahead of its
+  first beat are left as slack.
+* The model takes a STATUS by the number rule against the last copy it took
+  in the same epoch, and forgets that number at an INIT of another epoch and
+  at rst_n or a link soft reset of the receiving end. It does not judge the
+  epoch, which does not show at the ports, so it can only release a lane
+  earlier than the RTL.
+* A released lane that is far-locked by the last STATUS taken and is the
+  only running lane with LANE_DATA_EN set must carry DATA within 20,000
+  cycles plus twice ACK_TIMEOUT while its sender holds an accepted flit it
+  has not sent, has its window open and neither end sends INIT.
+
 Counters whose value the traffic fixes are compared exactly. These are
 CNT_TX_FLITS, CNT_RX_FLITS, CNT_REPLAY_FLITS, CNT_NAK_TX, CNT_NAK_RX, CNT_DUP,
 and per lane LANE_CNT_UNCORR, LANE_CNT_CORRECTED and LANE_TX_DATA, since the
@@ -167,7 +202,8 @@ The model also follows the link state from the lane streams:
   sender-is-UP 0.
 * On every lane the STATUS numbers must rise from one copy to the next until
   the sender sends an INIT from a state other than UP, and copies with the
-  same number sent within 2,000 cycles must carry the same masks.
+  same number sent within 2,000 cycles must carry the same masks and last
+  counts.
 * After link soft resets of one end, CNT_STALE must read 0 at both ends, the
   reset end's CNT_NOT_UP_DROP must lie between the good DATA, NULL and NAK
   flits that reached it inside its DOWN spells (150 cycles short of their

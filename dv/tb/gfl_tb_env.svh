@@ -61,6 +61,7 @@ class gfl_tb_env;
   bit [7:0] lane_rst_shadow[2];
   int ivl_shadow[2];
   int window_shadow[2];
+  longint reset_at;  // last rst_n or link soft reset of either end
 
   // MEASUREMENTS
   longint probe_accept;
@@ -220,7 +221,9 @@ class gfl_tb_env;
     for (int d = 0; d < 2; d++) begin
       bit [7:0] data_lanes = tx_en_shadow[d] & ~lane_rst_shadow[d] & data_mask[d][7:0];
       bit settled = data_mask_change[d] < 0 || cycle > data_mask_change[d] + 200;
-      model[d].check_progress(cycle, data_lanes, window_shadow[d], quiet && settled, last_init);
+      longint last_reset = board[0].reset_cycle > board[1].reset_cycle ? board[0].reset_cycle : board[1].reset_cycle;
+      if (reset_at > last_reset) last_reset = reset_at;
+      model[d].check_progress(cycle, data_lanes, window_shadow[d], quiet && settled, last_init, last_reset);
     end
   endfunction
 
@@ -367,6 +370,7 @@ class gfl_tb_env;
     case (req.action)
       GFL_APB_ACT_SOFT_RESET: begin
         if (req.action_arg[0]) model[id].forget_status();
+        reset_at = cycle;
         soft_reset[id] = req.action_arg[0];
         soft_reset_since[id] = cycle;
       end
@@ -400,6 +404,7 @@ class gfl_tb_env;
     lane_rst_shadow[id] = 8'h00;
     ivl_shadow[id] = GFL_RST_MARKER_IVL;
     window_shadow[id] = GFL_RST_WINDOW;
+    reset_at = cycle;
     model[id].forget_status();
     for (int l = 0; l < 8; l++) lanes[id][l].restart(GFL_RST_MARKER_IVL, 1'b1);
     soft_reset[id] = 1'b0;

@@ -159,6 +159,7 @@ class gfl_tb_dir_model;
   // Held-lane progress: cycle the check was armed, -1 when not
   longint progress_since;
   longint last_data_tx;
+  longint newest_sent;  // newest first transmission, anchored or not
 
   // RECOVERY STAGES
   gfl_tb_recovery_t recovery[longint];
@@ -186,6 +187,7 @@ class gfl_tb_dir_model;
     end
     progress_since = -1;
     last_data_tx = -1;
+    newest_sent = -1;
   endfunction
 
   longint trace_index = -1;
@@ -222,6 +224,7 @@ class gfl_tb_dir_model;
           return;
         end
         index = longint'(tag_index);
+        if (!flit.replay && index > newest_sent) newest_sent = index;
         if (index == trace_index) begin
           $display("TRACE %s: flit %0d on lane %0d count %0d slot %0d replay %0d left the TX at %0d", name, index,
                    lane.lane, flit.cw_count, flit.slot, flit.replay, cycle);
@@ -763,17 +766,17 @@ class gfl_tb_dir_model;
 
   // The restarted stream carries only flits written after the restart,
   // because the stop discards what was queued or handed to the framer, so
-  // no DATA or NAK in it is excused as in flight. A released lane can take
-  // DATA and NAK two cycles after the cycle the STATUS is taken, which is
-  // after it reaches the RX port, and the slot that takes the flit is
-  // requested 5 beats before its first beat. A first beat within 7 cycles of
-  // the arrival was therefore queued while the lane was held. The RX decode
-  // latency before the STATUS is taken is left as slack.
+  // no DATA or NAK in it is excused as in flight. A STATUS is taken no
+  // earlier than the cycle its last beat reaches the RX port, the lane can
+  // take DATA and NAK from two cycles after that, and the flit's first beat
+  // leaves after it is queued. A first beat up to 2 cycles after the
+  // arrival is therefore an error. The RX decode latency and the 5 beats by
+  // which the framer requests a slot ahead of its first beat are slack.
   function void check_hold(gfl_lane_model lane, gfl_ref_flit_t flit);
     int l = lane.lane;
     string kind = flit.ftype == GFL_TYPE_DATA ? "DATA" : "NAK";
     hold_checked++;
-    if (!lane_waiting[l] && (lane_release[l] < 0 || flit.first_cycle >= lane_release[l] + 7)) return;
+    if (!lane_waiting[l] && (lane_release[l] < 0 || flit.first_cycle > lane_release[l] + 2)) return;
     hold_breaks[l]++;
     if (hold_breaks[l] > 1) return;
     if (lane_waiting[l]) begin
@@ -786,15 +789,23 @@ class gfl_tb_dir_model;
   endfunction
 
   // A released lane that is the only lane with data enabled must take DATA
-  // while the sender holds an accepted flit not yet sent, its window is
-  // open and neither end sends INIT. The bound allows for the ack timeout
-  // and is far beyond any wait for a slot.
-  function void check_progress(longint cycle, bit [7:0] data_lanes, int window, bit quiet_link, longint last_init);
+  // while the sender holds a flit it accepted after the last reset and the
+  // last INIT of either end and has not sent, its window is open and
+  // neither end sends INIT. The bound allows for the ack timeout and is far
+  // beyond any wait for a slot.
+  function void check_progress(longint cycle, bit [7:0] data_lanes, int window, bit quiet_link, longint last_init,
+                               longint last_reset);
     int l = -1;
     longint bound = 20000 + 2 * ack_timeout;
+    gfl_tb_sent_t newest;
+    bit waiting_flit = 1'b0;
+    if (env.board[dir].expected.size() > 0) begin
+      newest = env.board[dir].expected[env.board[dir].expected.size()-1];
+      waiting_flit = newest.index > newest_sent && newest.accept_cycle > last_init && newest.accept_cycle > last_reset;
+    end
     if ($countones(data_lanes) == 1) for (int k = 0; k < 8; k++) if (data_lanes[k]) l = k;
-    if (!anchored || !quiet_link || l < 0 || lane_waiting[l] || !far_locked[l] || highest_accepted <= highest_first ||
-        highest_first - acked >= longint'(window) - 8) begin
+    if (!anchored || !quiet_link || l < 0 || lane_waiting[l] || !far_locked[l] || !waiting_flit ||
+        newest_sent - acked >= longint'(window) - 8) begin
       progress_since = -1;
       return;
     end
@@ -802,7 +813,7 @@ class gfl_tb_dir_model;
       progress_since = cycle;
     end else if (cycle - progress_since > bound) begin
       env.error($sformatf("%s: lane %0d, the only data lane, released and far-locked, took no DATA for %0d cycles with flit %0d accepted and not sent (last sent %0d, acked %0d)",
-                          name, l, cycle - progress_since, highest_first + 1, highest_first, acked));
+                          name, l, cycle - progress_since, newest_sent + 1, newest_sent, acked));
       progress_since = cycle;
     end
   endfunction
