@@ -151,8 +151,8 @@ LANE_RST writes:
 * The model takes a STATUS by the number rule against the last copy it took
   in the same epoch, and forgets that number at an INIT of another epoch and
   at rst_n or a link soft reset of the receiving end. It does not judge the
-  epoch, which does not show at the ports, so it can only release a lane
-  earlier than the RTL.
+  epoch, which does not show at the ports, so it may release a lane earlier
+  than the RTL does.
 * A released lane that is far-locked by the last STATUS taken and is the
   only running lane with LANE_DATA_EN set must carry DATA within 20,000
   cycles plus twice ACK_TIMEOUT while its sender holds an accepted flit it
