@@ -2,7 +2,7 @@
 typedef struct {
   int number;
   bit [15:0] masks;
-  bit [GFL_TB_STATUS_LASTS_W-1:0] lasts;
+  bit [GFL_STATUS_LASTS_W-1:0] lasts;
   bit [1:0] epoch;
   int tx_lane;
   longint rx_cycle;
@@ -126,7 +126,7 @@ class gfl_tb_dir_model;
   // other than UP, and the masks and last counts of every number of the
   // session, so that copies agree
   int status_last[8];
-  bit [GFL_TB_STATUS_LASTS_W+15:0] status_fields[int];
+  bit [GFL_STATUS_LASTS_W+15:0] status_fields[int];
   longint status_sent_at[int];
   longint status_checked;
   gfl_tb_status_rx_t status_rx[$];  // good STATUS flits at the far RX, in arrival order
@@ -691,7 +691,7 @@ class gfl_tb_dir_model;
   // masks are compared only between copies that close
   function void check_status_sent(gfl_lane_model lane, gfl_ref_flit_t flit);
     int number = int'(flit.payload[GFL_STATUS_NUM_LSB+:GFL_STATUS_NUM_W]);
-    bit [GFL_TB_STATUS_LASTS_W+15:0] fields = {gfl_ref_status_lasts(flit.payload), flit.payload[15:0]};
+    bit [GFL_STATUS_LASTS_W+15:0] fields = {gfl_ref_status_lasts(flit.payload), flit.payload[15:0]};
     int last = status_last[lane.lane];
     status_checked++;
     if (last >= 0 && (number == last || 16'(number - last) >= 16'd32768)) begin
@@ -758,8 +758,8 @@ class gfl_tb_dir_model;
     far_locked = entry.masks[7:0];
     status_taken++;
     for (int l = 0; l < 8; l++) begin
-      bit [GFL_TB_STATUS_LAST_W-1:0] last = entry.lasts[l*GFL_TB_STATUS_LAST_W+:GFL_TB_STATUS_LAST_W];
-      if (!lane_waiting[l] || !entry.masks[l] || !last[GFL_LF_COUNT_W]) continue;
+      bit [GFL_STATUS_LAST_W-1:0] last = entry.lasts[l*GFL_STATUS_LAST_W+:GFL_STATUS_LAST_W];
+      if (!lane_waiting[l] || !entry.masks[l] || !last[GFL_STATUS_LAST_VALID_BIT]) continue;
       if (!sent_since[l][last[GFL_LF_COUNT_W-1:0]]) continue;
       lane_waiting[l] = 1'b0;
       lane_release[l] = entry.rx_cycle;

@@ -14,13 +14,6 @@ package gfl_ref_pkg;
   );
   import "DPI-C" function int gfl_ref_dpi_rs_syndrome_zero(input bit [GFL_CW_W-1:0] received);
 
-  // STATUS LAST COUNTS
-  // Testbench copies of the payload layout, per far lane ID j at 32 + 16j
-  localparam integer GFL_TB_STATUS_LAST_LSB = 32;
-  localparam integer GFL_TB_STATUS_LAST_STRIDE = 16;
-  localparam integer GFL_TB_STATUS_LAST_W = 13;  // count [11:0], valid bit [12]
-  localparam integer GFL_TB_STATUS_LASTS_W = GFL_STATUS_MASK_W * GFL_TB_STATUS_LAST_W;
-
   typedef struct {
     int lane;
     int cw_count;
@@ -95,16 +88,16 @@ package gfl_ref_pkg;
   endfunction
 
   // Count and valid bit of far lane ID j in a STATUS payload
-  function automatic bit [GFL_TB_STATUS_LAST_W-1:0] gfl_ref_status_last(input bit [GFL_PAYLOAD_W-1:0] payload,
+  function automatic bit [GFL_STATUS_LAST_W-1:0] gfl_ref_status_last(input bit [GFL_PAYLOAD_W-1:0] payload,
                                                                          input int j);
-    return payload[GFL_TB_STATUS_LAST_LSB+j*GFL_TB_STATUS_LAST_STRIDE+:GFL_TB_STATUS_LAST_W];
+    return payload[GFL_STATUS_LAST_LSB+j*GFL_STATUS_LAST_STRIDE+:GFL_STATUS_LAST_W];
   endfunction
 
   // Every last count and valid bit, far lane ID 0 lowest
-  function automatic bit [GFL_TB_STATUS_LASTS_W-1:0] gfl_ref_status_lasts(input bit [GFL_PAYLOAD_W-1:0] payload);
-    bit [GFL_TB_STATUS_LASTS_W-1:0] lasts;
+  function automatic bit [GFL_STATUS_LASTS_W-1:0] gfl_ref_status_lasts(input bit [GFL_PAYLOAD_W-1:0] payload);
+    bit [GFL_STATUS_LASTS_W-1:0] lasts;
     for (int j = 0; j < GFL_STATUS_MASK_W; j++) begin
-      lasts[j*GFL_TB_STATUS_LAST_W+:GFL_TB_STATUS_LAST_W] = gfl_ref_status_last(payload, j);
+      lasts[j*GFL_STATUS_LAST_W+:GFL_STATUS_LAST_W] = gfl_ref_status_last(payload, j);
     end
     return lasts;
   endfunction
@@ -372,7 +365,7 @@ package gfl_ref_pkg;
           allowed[GFL_STATUS_HEALTHY_LSB+:GFL_STATUS_MASK_W] = '1;
           allowed[GFL_STATUS_NUM_LSB+:GFL_STATUS_NUM_W] = '1;
           for (int j = 0; j < GFL_STATUS_MASK_W; j++) begin
-            allowed[GFL_TB_STATUS_LAST_LSB+j*GFL_TB_STATUS_LAST_STRIDE+:GFL_TB_STATUS_LAST_W] = '1;
+            allowed[GFL_STATUS_LAST_LSB+j*GFL_STATUS_LAST_STRIDE+:GFL_STATUS_LAST_W] = '1;
           end
         end
         GFL_TYPE_INIT: begin
@@ -387,8 +380,8 @@ package gfl_ref_pkg;
       end
       if (record.ftype == GFL_TYPE_STATUS) begin
         for (int j = 0; j < GFL_STATUS_MASK_W; j++) begin
-          bit [GFL_TB_STATUS_LAST_W-1:0] last = gfl_ref_status_last(payload, j);
-          if (last[GFL_LF_COUNT_W] && !payload[GFL_STATUS_LOCKED_LSB+j]) begin
+          bit [GFL_STATUS_LAST_W-1:0] last = gfl_ref_status_last(payload, j);
+          if (last[GFL_STATUS_LAST_VALID_BIT] && !payload[GFL_STATUS_LOCKED_LSB+j]) begin
             flag("status_last", $sformatf("%s: valid last count %0d of far lane ID %0d, which is not locked",
                                           place(count, slot), last[GFL_LF_COUNT_W-1:0], j), cycle);
           end
