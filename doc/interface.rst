@@ -1631,7 +1631,9 @@ Requests that meet
    * - INIT or STATUS received during a flush
      - dropped without a count
    * - LANE_TX_EN or LANE_RST change in the middle of a codeword
-     - takes effect at once, the codeword is cut and the far RX loses lock
+     - takes effect at once, the codeword is cut, and the lane takes no DATA
+       or NAK until a STATUS names a codeword of its restarted stream
+       (Restarted lanes)
    * - LANE_DATA_EN or LANE_RATE change
      - applies to flits placed from the next cycle, flits already queued still
        go out

@@ -422,4 +422,4 @@ checked which delays those arcs get at BC.
 - top_status_epoch_edge shows the STATUS number rule at the epoch change only at B's RX port. It lines a STATUS up with the INIT that changes B's stored peer epoch, both in slot 0 of codewords whose last beats are pinned, and takes the two flits to be taken after the same delay, which the ports cannot show. With the pinned beats held 60 cycles the delay from the port to B's LINK_STATUS varied from 18 to 28 cycles between rounds, because a spoiled codeword could still be in a pinned lane's decoder, and the rounds at 2 and 3 cycles disagreed with the rule. Held 150 cycles, the delay was 18 cycles in all nine rounds on seed 1, the test checks that it does not vary, and every round follows the rule (old epoch and kept number at 0 and 1 cycles, new epoch and no kept number at 2 and 3).
 - Goodput with errors at the 1 us loop has little margin. Seed 1 of top_goodput gives 98.10% from A to B, about 0.5 point below what its replays and NAKs account for, and that gap has not been explained. Recovering a loss takes about two loops plus 60 cycles on the lanes (doc/test_plan.rst, Goodput, complete loop), and a full window of 1,024 flits lasts about 950 cycles, so the window starts to hold the TX once the complete loop under errors passes about 420 cycles. With the lane delay forced to 97 cycles, which gives a complete loop of 467 cycles under these errors, goodput with errors was 96.7% (A to B) and 95.9% (B to A) on seed 1. That run is not a committed test. The recovery path has not been shortened.
 - The aligner's cover probe in the testbench sorts lock losses by cause from every decoder verdict, including the stale verdicts of codewords passed before a loss, which the aligner itself ignores. Only coverage sampling is affected.
-- A restarted TX lane is released by the first STATUS whose lock count for it differs from the count held while it was stopped (doc/interface.rst, Restarted lanes). A STATUS formed before the far RX noticed the stop but taken after the restart can release the lane early, and the flits placed on it before the far RX relocks are then lost and replayed. A lane whose far RX locked it a multiple of 16 times between the held STATUS and the one that shows the new lock stays held until the far RX locks it again, which for the only running lane would stop DATA until then. Neither case has a test. The restart tests run with one TX lane enabled on the eight-lane testbench, because tb_top fixes eight lanes, so no build with NUM_LANES 1 has been run.
+- A restarted TX lane is released by a STATUS whose last count for it names a codeword of the restarted stream (doc/interface.rst, Restarted lanes). A count of the old stream falls in the accepted range only when the STATUS that carries it is taken 4096 or more codewords of the lane after that codeword was sent. That needs a far RX lane that receives no beat for that long (over 139,000 cycles at PAM4) while a NOBEAT_TIMEOUT above that keeps it locked, and the lane would then be released early and the flits placed on it lost and replayed. No test reaches that case. When the far RX keeps lock through the restart, or its first correctable codeword after a relock has an all-zero lane field (lane 0, five NULL slots, count 0), which the last count leaves out, the lane waits for the next periodic STATUS, up to STATUS_PERIOD cycles. The restart tests run with one TX lane or all eight enabled on the eight-lane testbench, because tb_top fixes eight lanes, so no build with NUM_LANES 1 has been run.
