@@ -541,9 +541,11 @@ cycle belongs to, or the next count when that beat is beat 31, 32 or 33. A
 marker belongs to the codeword after it, and a lane that stops before its
 first marker keeps its count. The far RX receives zeros in place of at least
 beats 32 and 33 of a codeword whose lane field was never built, and such a
-codeword decodes as correctable only by a miscorrection. Every codeword that
-the far RX decodes from the old stream therefore has a count below that of
-the restarted stream's first codeword.
+codeword decodes as correctable only by a miscorrection. A codeword of NULL
+flits cut early holds few symbols other than zero and can decode as the
+all-zero codeword, whose lane field is zero. Every codeword with a lane field
+other than zero that the far RX decodes from the old stream therefore has a
+count below that of the restarted stream's first codeword.
 
 The RX keeps, for each lane, the count of its last good codeword, which is a
 codeword passed to the decoder in the current lock, correctable, within the
