@@ -825,6 +825,45 @@ the chain. The files are grouped by what their tests check:
      - 3
      - as top_restart_tx_en_one_lane on eight lanes
      - as top_restart_rst_one_lane for every lane
+   * - top_restart_many_tx_en_one_lane
+     - 3
+     - MARKER_IVL 1, LOCK_GOOD 1, STATUS_PERIOD 1,000,000, A running one
+       random TX lane and B all eight, traffic drained. A's lanes reach B in 8
+       cycles without skew, so that the first marker of a restarted stream
+       reaches B's RX while it still looks at its old offset after the loss of
+       lock. The lane's LANE_TX_EN bit is cleared at A, then set again fifteen
+       times, each time as soon as B's LANE_LOCK bit of the lane falls, with
+       codewords 1 to 6 of the new stream carrying 40 symbol errors each and
+       the bit cleared again in codeword 7. It is then set a sixteenth time
+       with no errors. Every codeword carrying a STATUS flit that B sent from
+       the first clear until 20 cycles after its sixteenth lock is seen is
+       spoiled
+     - B's LANE_CNT_LOCK_LOSS of the lane 16 higher and LANE_CNT_UNCORR at
+       least 90 higher, every stop in codeword 7, no STATUS showing the lane
+       locked reaching A between the first clear and the sixteenth set and one
+       showing it locked after it. Then, under traffic from A offered about
+       600 cycles after B's last lock, LANE_TX_DATA of the lane counting
+       within one codeword and five one-way delays (lane delay, skew and three
+       codewords) of that lock, every flit delivered once, counters as the
+       model predicts, zero NAKs and replays
+   * - top_restart_many_rst_one_lane
+     - 3
+     - as top_restart_many_tx_en_one_lane with the lane's LANE_RST bit at
+       A, which also holds A's RX lane in reset, so B's STATUS reaches A
+       on B's other lanes
+     - as top_restart_many_tx_en_one_lane, with A's RX lane locked again
+       within a hunt over every offset before the traffic
+   * - top_restart_many_tx_en_all_lanes
+     - 3
+     - as top_restart_many_tx_en_one_lane with all eight TX lanes of A
+       stopped and started together
+     - as top_restart_many_tx_en_one_lane for every lane
+   * - top_restart_many_rst_all_lanes
+     - 3
+     - as top_restart_many_rst_one_lane with LANE_RST 0xFF at A. At bit
+       offset 0, A's RX lanes lock within a marker period of the sixteenth
+       set, so B's STATUS that reports its last lock finds them locked
+     - as top_restart_many_rst_one_lane for every lane
 
 The ports do not show the cycle in which a flit is taken.
 top_status_epoch_edge therefore lines the INIT and the STATUS up at the RX
