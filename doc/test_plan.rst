@@ -825,6 +825,46 @@ the chain. The files are grouped by what their tests check:
      - 3
      - as top_restart_tx_en_one_lane on eight lanes
      - as top_restart_rst_one_lane for every lane
+   * - top_restart_kept_tx_en_one_lane
+     - 3
+     - MARKER_IVL 1, STATUS_PERIOD 512, a TX strobe in every cycle at A,
+       A running one random TX lane and B all eight, the traffic drained.
+       LANE_TX_EN of the lane cleared so that the first stopped cycle shows
+       beat k-1 of codeword 4095, k from 12 to 28, and set again 30-k cycles
+       later, so that the zeros fill the rest of that codeword and the
+       restarted marker comes where B expects a marker. Then 600 flits from
+       A to B
+     - zeros from the cycle after the first stopped cycle up to the
+       restarted marker, the first restarted codeword with count 4095, B's
+       LANE_CNT_LOCK_LOSS of the lane one more and the lane locked again,
+       LANE_TX_DATA of the lane counting within six marker periods, a
+       STATUS period and three round trips of the restart, every flit
+       delivered once, A's RX lanes locked with no lock loss, FAR_LANES and
+       the link UP
+   * - top_restart_kept_rst_one_lane
+     - 3
+     - as top_restart_kept_tx_en_one_lane with a LANE_RST pulse of the lane
+       at A, which also holds A's own RX lane in reset
+     - as top_restart_kept_tx_en_one_lane, with A's RX lane locked again
+       and no lock loss counted at A
+   * - top_restart_kept_tx_en_all_lanes
+     - 3
+     - as top_restart_kept_tx_en_one_lane on A's eight TX lanes, started by
+       one write and stopped and started again by one write each, with 2,000
+       flits
+     - as top_restart_kept_tx_en_one_lane for every lane
+   * - top_restart_kept_rst_all_lanes
+     - 3
+     - as top_restart_kept_tx_en_all_lanes with LANE_RST 0xFF at A
+     - as top_restart_kept_rst_one_lane for every lane
+   * - top_restart_kept_late_cut
+     - 3
+     - as top_restart_kept_tx_en_one_lane, with beat 31, 32 or 33 of
+       codeword 4095 in the first stopped cycle and a stop that fills the
+       rest of that codeword and one whole marker period with zeros, so
+       that B takes the zero codeword at its expected count 0
+     - as top_restart_kept_tx_en_one_lane, with the first restarted
+       codeword's count 0, which breaks B's count rule once
 
 The ports do not show the cycle in which a flit is taken.
 top_status_epoch_edge therefore lines the INIT and the STATUS up at the RX

@@ -56,6 +56,7 @@ class gfl_lane_model;
   int bit_offset;
   int jitter_den;  // one invalid cycle in this many, 0 for none
   int mode;
+  bit full_rate;  // a TX strobe in every cycle
 
   // ERROR PROFILE (per 100000 codewords)
   bit inject;
@@ -181,6 +182,7 @@ class gfl_lane_model;
   // STROBE
   function bit strobe_next();
     int den = gfl_tb_rate_den(rate);
+    if (full_rate) return 1'b1;
     tx_acc += 59;
     if (tx_acc >= den) begin
       tx_acc -= den;
