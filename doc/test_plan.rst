@@ -832,8 +832,10 @@ the chain. The files are grouped by what their tests check:
        LANE_TX_EN of the lane cleared so that the first stopped cycle shows
        beat k-1 of codeword 4095, k from 12 to 28, and set again 30-k cycles
        later, so that the zeros fill the rest of that codeword and the
-       restarted marker comes where B expects a marker. Then 600 flits from
-       A to B
+       restarted marker comes where B expects a marker. Beats 0 to 10 of
+       codeword 4095 carry 40 symbol errors, so that the cut codeword is
+       uncorrectable whatever the idle flits hold. Then 600 flits from A to
+       B
      - zeros from the cycle after the first stopped cycle up to the
        restarted marker, the first restarted codeword with count 4095, B's
        LANE_CNT_LOCK_LOSS of the lane one more and the lane locked again,
@@ -862,7 +864,8 @@ the chain. The files are grouped by what their tests check:
      - as top_restart_kept_tx_en_one_lane, with beat 31, 32 or 33 of
        codeword 4095 in the first stopped cycle and a stop that fills the
        rest of that codeword and one whole marker period with zeros, so
-       that B takes the zero codeword at its expected count 0
+       that B takes the zero codeword at its expected count 0, and no
+       symbol errors
      - as top_restart_kept_tx_en_one_lane, with the first restarted
        codeword's count 0, which breaks B's count rule once
 

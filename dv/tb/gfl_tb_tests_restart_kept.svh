@@ -58,6 +58,7 @@ class gfl_hook_kept_cut extends gfl_tb_hook;
                             last_lane, ended));
       end
     end
+    if (cut_beat < 31) spoil_next();
     first_stopped = ended + 2 + cut_beat;
     first_running = first_stopped + stop_cycles;
     if (env.apb[0].active != null || env.apb[0].queue.size() != 0) env.error("A's APB busy at the planned cut");
@@ -65,6 +66,23 @@ class gfl_hook_kept_cut extends gfl_tb_hook;
     run_req = env.apb[0].post(1'b1, addr, run_value, first_running - 2);
     $display("INFO codeword 4094 ended in cycle %0d, 0x%03h written 0x%02h for the first stopped cycle %0d (beat %0d of codeword 4095) and 0x%02h for the first running cycle %0d",
              ended, addr, stop_value, first_stopped, cut_beat, run_value, first_running);
+  endfunction
+
+  // Idle flits hold few symbols other than zero, so a codeword cut early can
+  // lie within 15 symbols of the all-zero codeword and decode as count 0.
+  // Forty symbol errors in beats 0 to 10 keep it uncorrectable.
+  function void spoil_next();
+    for (int l = 0; l < 8; l++) begin
+      gfl_lane_model lane = env.lanes[0][l];
+      gfl_err_plan plan = new();
+      if (!lanes[l]) continue;
+      while (plan.symbols < 40) begin
+        int symbol = lane.rng.range(0, 11 * 16 - 1);
+        if (plan.mask[symbol/16][(symbol%16)*10+:10] == 10'd0) plan.add_symbol(symbol, 10'(lane.rng.range(1, 1023)));
+      end
+      plan.uncorr = 1'b1;
+      lane.plans[lane.cw_id_next] = plan;
+    end
   endfunction
 endclass
 
