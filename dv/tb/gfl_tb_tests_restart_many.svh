@@ -23,7 +23,7 @@ endclass
 // idle, each start as soon as B's RX has lost the lanes, so B locks them
 // sixteen times while A takes no STATUS from B. The restarted lanes must
 // take DATA again once B's STATUS that reports the last lock reaches A.
-class gfl_restart_many_tests extends gfl_restart_tests;
+class gfl_restart_many_tests extends gfl_restart_kept_tests;
   function new(gfl_tb_env env);
     super.new(env);
   endfunction
