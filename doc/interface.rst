@@ -524,9 +524,10 @@ Restarted lanes
 A far RX that has not yet noticed that a TX lane stopped still reports the
 lane locked to the old stream, and flits placed on the restarted lane before
 the far RX decodes the new stream would be lost. Neither a loss of lock nor a
-report of one can be relied on. The zeros of a short stop can fill the rest of
-the cut codeword exactly, and the far RX then keeps lock and reads on into the
-restarted stream. A STATUS is sent once and can be lost in one uncorrectable
+report of one can be relied on. When the PHY takes few beats during a short
+stop, the far RX can find the restarted stream's marker where it expects the
+old one and keep lock into the restarted stream. A STATUS is sent once and
+can be lost in one uncorrectable
 codeword, at an RX lane of ours in reset or hunting, or for want of a running
 TX lane when the far end has stopped all of its own. A restarted lane is
 therefore held until a STATUS names a codeword that the far RX decoded from
@@ -546,6 +547,19 @@ flits cut early holds few symbols other than zero and can decode as the
 all-zero codeword, whose lane field is zero. Every codeword with a lane field
 other than zero that the far RX decodes from the old stream therefore has a
 count below that of the restarted stream's first codeword.
+
+Between the last beat of the old stream that the PHY takes and the restarted
+stream's marker, the PHY takes only zero beats. The far RX keeps lock through
+the restart only when these zeros exactly complete the codeword the stop cut,
+a marker is due after that codeword and the framer had built its lane field
+(the beat shown in the first stopped cycle is beat 31 or later, or the marker
+after it). The restarted stream then continues with the count the far RX
+expects. Any other restart shifts the restarted stream against the far RX's
+codewords, or fills whole codewords that decode with count 0 or leaves the
+restarted stream's first count short of the expected one, and the far RX
+loses lock. With a strobe in every cycle the restart alone gives five zero
+beats, more than the three beats a late cut can leave, so every restart
+breaks the far lock.
 
 The RX keeps, for each lane, the count of its last good codeword, which is a
 codeword passed to the decoder in the current lock, correctable, within the
