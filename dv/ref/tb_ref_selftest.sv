@@ -438,7 +438,7 @@ module tb_ref_selftest;
     compare_flits("interval 1", decoder, stream);
 
     decoder.set_marker_ivl(7);
-    decoder.restart();
+    decoder.restart(1'b1);
     stream = new(0, 7);
     for (int c = 0; c < 30; c++) stream.add_codeword();
     drive(decoder, stream);
@@ -450,7 +450,7 @@ module tb_ref_selftest;
     stream = new(3, 4);
     for (int c = 0; c < 6; c++) stream.add_codeword(FAULT_NONE, c == 5);
     drive(decoder, stream, stream.beats.size() - 17);
-    decoder.restart();
+    decoder.restart(1'b1);
     check(decoder.codewords == 5, "cut: partial codeword not decoded");
     compare_flits("cut, before", decoder, stream);
     stream = new(3, 4);
