@@ -861,6 +861,29 @@ the chain. The files are grouped by what their tests check:
      - 3
      - as top_restart_tx_en_one_lane on eight lanes
      - as top_restart_rst_one_lane for every lane
+   * - top_restart_stale_status
+     - 3
+     - MARKER_IVL 1, STATUS_PERIOD 512, two random lanes l and o, B's TX
+       lane o delayed by 80 to 160 cycles. A STATUS of B is caught as its
+       copy leaves on lane o, A clears LANE_TX_EN bit l at once and sets it
+       again 10 to 40 cycles later, and A sends traffic from then on. Newer
+       STATUS copies on B's other lane are spoiled until the caught copy
+       has reached A
+     - the caught copy reaches A after the restart with lane l locked, a
+       valid count of the old stream and no newer STATUS ahead of it, the
+       first DATA or NAK on A's lane l starting more than 2 cycles after
+       the first STATUS at A whose count for lane l names a codeword of the
+       restarted stream, and within a relock, one STATUS period and 1,500
+       cycles of the restart, then as top_restart_rst_one_lane from the
+       first DATA
+   * - top_restart_long_wait
+     - 3
+     - MARKER_IVL 1, two random lanes l and o, B's LANE_RST bit l set, A's
+       LANE_TX_EN bit l cleared and set again 20 to 120 cycles later, then
+       B's LANE_RST cleared after 2,200 to 2,250 codewords of the lane
+       (about 84,000 cycles), with 1,000 flits each way early in the wait
+     - more than 2,048 codewords sent on A's lane l in the wait, then as
+       top_restart_rst_one_lane for lane l
 
 The ports do not show the cycle in which a flit is taken.
 top_status_epoch_edge therefore lines the INIT and the STATUS up at the RX
@@ -893,6 +916,14 @@ traffic only after that read, so no DATA is in flight while a lane is
 stopped, and they do not depend on how the transmitter learns of the relock.
 A STATUS spoiled by these tests never shares a codeword with DATA, so no
 flit is lost, and the model expects no NAK and no replay.
+
+top_restart_stale_status is the exception, since it needs DATA waiting
+while the stale STATUS arrives. Its traffic runs from the restart on and is
+checked for delivery only, and the full checks start with a second run of
+traffic after the first DATA on the lane. B sends no traffic in that spell,
+so the spoiled STATUS codewords lose no DATA.
+top_restart_long_wait holds the far RX off for more than 2,048 codewords
+of the restarted lane, so the base has to step while the lane waits.
 
 The release column gives the release whose feature or target the test
 proves. Every test in the table is in the suite (dv/tb/tests.mk) and runs on

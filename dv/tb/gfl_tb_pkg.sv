@@ -29,5 +29,6 @@ package gfl_tb_pkg;
   `include "gfl_tb_tests_irq.svh"
   `include "gfl_tb_tests_lockloss.svh"
   `include "gfl_tb_tests_restart.svh"
+  `include "gfl_tb_tests_restart_edge.svh"
   `include "gfl_tb_tests_range.svh"
 endpackage

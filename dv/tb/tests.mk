@@ -102,6 +102,7 @@ TOP_TESTS += top_down_init_ack
 TOP_TESTS += top_lane_rst_pulse
 TOP_TESTS += top_restart_rst_one_lane top_restart_rst_all_lanes top_restart_unlock_lost top_restart_tx_en_one_lane \
 	top_restart_tx_en_all_lanes
+TOP_TESTS += top_restart_stale_status top_restart_long_wait
 
 TESTS += $(TOP_TESTS)
 LONG_TESTS += top_goodput top_goodput_rt1 top_goodput_rt2 top_goodput_mix top_latency top_cover_w1c \
