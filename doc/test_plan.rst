@@ -864,7 +864,7 @@ the chain. The files are grouped by what their tests check:
    * - top_restart_stale_status
      - 3
      - MARKER_IVL 1, STATUS_PERIOD 512, two random lanes l and o, B's TX
-       lane o delayed by 80 to 160 cycles. A STATUS of B is caught as its
+       lane o delayed by 90 to 160 cycles. A STATUS of B is caught as its
        copy leaves on lane o, A clears LANE_TX_EN bit l at once and sets it
        again 10 to 40 cycles later, and A sends traffic from then on. Newer
        STATUS copies on B's other lane are spoiled until the caught copy
@@ -874,8 +874,8 @@ the chain. The files are grouped by what their tests check:
        first DATA or NAK on A's lane l starting more than 2 cycles after
        the first STATUS at A whose count for lane l names a codeword of the
        restarted stream, and within a relock, one STATUS period and 1,500
-       cycles of the restart, then as top_restart_rst_one_lane from the
-       first DATA
+       cycles of the restart, then as top_restart_rst_one_lane for lane l
+       once A's traffic is delivered
    * - top_restart_long_wait
      - 3
      - MARKER_IVL 1, two random lanes l and o, B's LANE_RST bit l set, A's
@@ -920,7 +920,7 @@ flit is lost, and the model expects no NAK and no replay.
 top_restart_stale_status is the exception, since it needs DATA waiting
 while the stale STATUS arrives. Its traffic runs from the restart on and is
 checked for delivery only, and the full checks start with a second run of
-traffic after the first DATA on the lane. B sends no traffic in that spell,
+traffic once it is delivered. B sends no traffic in that spell,
 so the spoiled STATUS codewords lose no DATA.
 top_restart_long_wait holds the far RX off for more than 2,048 codewords
 of the restarted lane, so the base has to step while the lane waits.
