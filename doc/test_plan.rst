@@ -882,8 +882,10 @@ the chain. The files are grouped by what their tests check:
        LANE_TX_EN bit l cleared and set again 20 to 120 cycles later, then
        B's LANE_RST cleared after 2,200 to 2,250 codewords of the lane
        (about 84,000 cycles), with 1,000 flits each way early in the wait
-     - more than 2,048 codewords sent on A's lane l in the wait, then as
-       top_restart_rst_one_lane for lane l
+     - more than 2,048 codewords sent on A's lane l in the wait, B's
+       LANE_LOCK bit l set within a hunt over every offset, then under
+       traffic from A LANE_TX_DATA of A's lane l counting within 1,500
+       cycles of that read, and as top_restart_rst_one_lane for lane l
 
 The ports do not show the cycle in which a flit is taken.
 top_status_epoch_edge therefore lines the INIT and the STATUS up at the RX

@@ -209,7 +209,8 @@ class gfl_restart_edge_tests extends gfl_restart_tests;
   // Lanes l and o at MARKER_IVL 1. B holds lane l in lane soft reset while
   // A stops and restarts TX lane l, and releases it 2,200 to 2,250
   // codewords of the restarted lane later. Traffic runs both ways early in
-  // the wait. Once B locks the lane, both ends must take DATA on it again.
+  // the wait. A's lane must take DATA within 1,500 cycles of B's lock, and
+  // both ends must take DATA on it once A has locked B's lane too.
   task test_restart_long_wait();
     int lane = rng.range(0, 7);
     int other = (lane + rng.range(1, 7)) % 8;
@@ -221,6 +222,9 @@ class gfl_restart_edge_tests extends gfl_restart_tests;
     int sent;
     longint restart_at;
     longint locked_at;
+    longint far_locked_at = -1;
+    longint deadline;
+    bit [31:0] lock;
     restart_setup(lanes, 1, 300);
     env.watchdog_limit = env.cycle + wait_cycles + 60000;
 
@@ -242,6 +246,22 @@ class gfl_restart_edge_tests extends gfl_restart_tests;
     $display("INFO A's lane %0d sent %0d codewords while B held it in reset", lane, sent);
     if (sent <= 2048) env.error($sformatf("A's lane %0d sent only %0d codewords in the wait", lane, sent));
     env.write(1, GFL_REG_LANE_RST, 0);
+    deadline = env.cycle + relock_timeout(1'b1);
+    while (far_locked_at < 0 && env.cycle < deadline) begin
+      env.read(1, GFL_REG_LANE_LOCK, lock);
+      if (lock[lane]) far_locked_at = env.cycle;
+    end
+    if (far_locked_at < 0) begin
+      env.error($sformatf("B did not lock lane %0d within %0d cycles of leaving lane soft reset", lane,
+                          relock_timeout(1'b1)));
+      env.finish();
+      $finish;
+    end
+
+    // B's relock sends a STATUS at once, which must release A's lane
+    start_traffic(1000, 0);
+    expect_lanes_take_data(0, 8'(1 << lane), far_locked_at, 1500);
+    env.wait_delivered(30000);
     wait_relock(8'(1 << lane), relock_timeout(1'b1), locked_at);
     traffic_after_restart(8'(1 << lane), locked_at, 600);
   endtask
