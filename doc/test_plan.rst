@@ -943,6 +943,28 @@ the chain. The files are grouped by what their tests check:
        offset 0, A's RX lanes lock within a marker period of the sixteenth
        set, so B's STATUS that reports its last lock finds them locked
      - as top_restart_many_rst_one_lane for every lane
+   * - top_restart_kept_lock
+     - 3
+     - MARKER_IVL 1, STATUS_PERIOD 2,000 at both ends, A running one random
+       TX lane and B all eight, skew up to 16 beats, no symbol errors, the
+       traffic drained. LANE_TX_EN of the lane is cleared so that the first
+       stopped cycle shows the marker after codeword c, and set again 2 to
+       40 cycles later. A's PHY takes no beat on the lane from the first
+       stopped cycle up to the restarted marker and one in every other
+       cycle, so B reads the restarted marker where it expects the marker
+       after c. Then 600 flits from A to B
+     - zeros from the cycle after the first stopped cycle up to the
+       restarted marker, the first restarted codeword with count c+1, no
+       DATA or NAK on the lane before a STATUS of B that names a codeword
+       of the restarted stream reaches A, the lane's first DATA within six
+       marker periods, a STATUS period and three round trips of the
+       restart, no lock loss counted at either end, B's lane locked, every
+       flit delivered once, no NAK and the link UP
+   * - top_restart_kept_lock_all_lanes
+     - 3
+     - as top_restart_kept_lock on A's eight TX lanes, started by one write
+       and stopped and started again by one write each, with 2,000 flits
+     - as top_restart_kept_lock for every lane
 
 The ports do not show the cycle in which a flit is taken.
 top_status_epoch_edge therefore lines the INIT and the STATUS up at the RX

@@ -57,6 +57,8 @@ class gfl_lane_model;
   int jitter_den;  // one invalid cycle in this many, 0 for none
   int mode;
   bit full_rate;  // a TX strobe in every cycle
+  longint strobe_off_from;  // no TX strobe from this cycle
+  longint strobe_off_to;  // up to this one, -1 for none
 
   // ERROR PROFILE (per 100000 codewords)
   bit inject;
@@ -145,6 +147,8 @@ class gfl_lane_model;
     pin_cw = -1;
     pin_cycle = -1;
     last_valid = -1;
+    strobe_off_from = -1;
+    strobe_off_to = -1;
   endfunction
 
   function int total_delay();
@@ -183,8 +187,10 @@ class gfl_lane_model;
   endfunction
 
   // STROBE
+  // Called on the falling edge for the strobe taken at the next rising edge
   function bit strobe_next();
     int den = gfl_tb_rate_den(rate);
+    if (env.cycle + 1 >= strobe_off_from && env.cycle + 1 <= strobe_off_to) return 1'b0;
     if (full_rate) return 1'b1;
     tx_acc += 59;
     if (tx_acc >= den) begin

@@ -31,5 +31,6 @@ package gfl_tb_pkg;
   `include "gfl_tb_tests_restart.svh"
   `include "gfl_tb_tests_restart_kept.svh"
   `include "gfl_tb_tests_restart_many.svh"
+  `include "gfl_tb_tests_restart_lock.svh"
   `include "gfl_tb_tests_range.svh"
 endpackage

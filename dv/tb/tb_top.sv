@@ -70,7 +70,7 @@ module tb_top;
   // Inputs are driven on the falling edge and outputs sampled on the rising
   // edge, so no process races the DUT flops.
   gfl_tb_env env;
-  gfl_restart_many_tests tests;
+  gfl_restart_lock_tests tests;
 
   always @(posedge clk) begin
     if (env != null) env.sample();

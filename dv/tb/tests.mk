@@ -106,6 +106,7 @@ TOP_TESTS += top_restart_kept_tx_en_one_lane top_restart_kept_rst_one_lane top_r
 	top_restart_kept_rst_all_lanes top_restart_kept_late_cut
 TOP_TESTS += top_restart_many_tx_en_one_lane top_restart_many_rst_one_lane top_restart_many_tx_en_all_lanes \
 	top_restart_many_rst_all_lanes
+TOP_TESTS += top_restart_kept_lock top_restart_kept_lock_all_lanes
 
 TESTS += $(TOP_TESTS)
 LONG_TESTS += top_goodput top_goodput_rt1 top_goodput_rt2 top_goodput_mix top_latency top_cover_w1c \
