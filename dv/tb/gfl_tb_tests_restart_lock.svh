@@ -172,8 +172,20 @@ class gfl_restart_lock_tests extends gfl_restart_many_tests;
     end
   endtask
 
-  // Copies of B's STATUS that reached A after the restart, up to a cycle
+  // Copies of B's STATUS that reached A after the restart, up to a cycle,
+  // and the last one before it
   task show_status_after(bit [7:0] lanes, longint restart, longint last_cycle);
+    gfl_tb_status_rx_t previous;
+    bit found = 1'b0;
+    foreach (env.model[1].status_rx[i]) begin
+      if (env.model[1].status_rx[i].rx_cycle > restart) break;
+      previous = env.model[1].status_rx[i];
+      found = 1'b1;
+    end
+    if (found) begin
+      $display("INFO STATUS %0d of B reached A in cycle %0d, %0d before the restart", previous.number, previous.rx_cycle,
+               restart - previous.rx_cycle);
+    end
     foreach (env.model[1].status_rx[i]) begin
       gfl_tb_status_rx_t entry = env.model[1].status_rx[i];
       if (entry.rx_cycle <= restart || entry.rx_cycle > last_cycle) continue;
@@ -223,7 +235,7 @@ class gfl_restart_lock_tests extends gfl_restart_many_tests;
     for (int d = 0; d < 2; d++) env.board[d] = new(d == 0 ? "A to B" : "B to A", d, env);
     start_traffic(all_lanes ? 2000 : 600, 0);
     expect_release(lanes, restart, bound);
-    finish_traffic(1'b1, 20000);
+    finish_traffic(1'b0, 20000);
     expect_no_naks();
 
     // Restarted streams, release and first DATA
