@@ -32,5 +32,6 @@ package gfl_tb_pkg;
   `include "gfl_tb_tests_restart_kept.svh"
   `include "gfl_tb_tests_restart_many.svh"
   `include "gfl_tb_tests_restart_edge.svh"
+  `include "gfl_tb_tests_restart_lock.svh"
   `include "gfl_tb_tests_range.svh"
 endpackage
