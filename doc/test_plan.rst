@@ -2333,6 +2333,86 @@ needs a test in which every lane stays down that long (top_cover_linkdown).
 When this release moved lines, the table's line numbers were updated, and
 M27's text was given the new alignment spaces of its line.
 
+Restarted lanes
+~~~~~~~~~~~~~~~
+
+The release of a restarted TX lane by the far RX's last good count moved the
+lines of M04, M09 to M15, M31, M32 and M37 to M39, and the table follows
+them. No moved line changed its text. Rows M44 to M51 were written by hand
+for the new logic, one fault each:
+
+- M44 lets the release window take a far count equal to the framer's next
+  count (``<`` to ``<=``).
+- M45 measures the far count from the framer's next count in place of the
+  base.
+- M46 removes the base step, and M47 steps the base from a span of 1024.
+- M48 lets a zero lane field give a last good count.
+- M49 sets the valid bit of the last count where it should be cleared, at
+  lane soft reset and at loss of lock.
+- M50 drops ``!loss_count`` from the aligner's kept flag.
+- M51 clears the framer's count again while the lane is stopped.
+
+Each row was run on its unit's tests (M50 and M51), or on one schema build
+against the five top_restart tests, the lane tests (top_lane_soft_reset,
+top_lane_removal, top_lane_remove_nak, top_lane_remove_inflight,
+top_lane_remove_sequence, top_lane_readd_fast, top_lane_rst_pulse,
+top_lane_add, top_one_lane_relock, top_lane_cut_crc and
+top_lock_loss_once_count) and four short tests (top_traffic_pam4x8,
+top_cover_init_reorder, top_cover_init_skew and top_mark_wrap_idle_lane),
+seed 1 with +stop_on_error. The killing tests below also kill their rows on
+seed 2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 26 8 10 48
+
+   * - Row
+     - Killing test
+     - CPU s
+     - Cycle
+     - First error
+   * - M45
+     - top_traffic_pam4x8
+     - 1.1
+     - 2509
+     - replay readiness (sprayer checker), which sees every lane free
+       while dispatch holds them all back
+   * - M48
+     - top_cover_config_min
+     - 0.2
+     - 427
+     - a_last_counts (lane health checker), a valid count 0 for far lane
+       ID 0
+   * - M49
+     - top_traffic_pam4x8
+     - 1.8
+     - 1585
+     - a_last_valid_locked (lane health checker)
+   * - M50
+     - align_stale_verdicts
+     - 0.01
+     - 11945
+     - a_kept (aligner checker)
+   * - M51
+     - fec_enc_lane_control
+     - 0.02
+     - 2025
+     - a_count_held_stopped (framer checker)
+
+M48 needs a lane that is locked when a codeword with an all-zero lane field
+arrives, with that codeword's count 0 matching the expected count.
+top_cover_config_min writes LOCK_GOOD 0, so an RX lane locks on its first
+marker, and lane 0's first codeword after rst_n (count 0, lane 0, no slot
+filled) is then the first one judged after lock.
+
+M44, M46 and M47 survive every test above, and they are listed in
+dv/mutants/known_survivors.tsv with their reasons. M44 differs only when
+the far RX reports a count the restarted stream has not yet sent, which
+needs a last count held over a full count wrap. M46 and M47 change the base
+only after a lane has waited 1024 codewords or more for its release, and in
+these tests a restarted lane is released within about 7,000 cycles of its
+restart.
+
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
 
@@ -2383,7 +2463,9 @@ The figures are from one run of make mutants JOBS=2 TOP_BUILD_JOBS=2 on the
 8-core machine shared with other builds, after the test choice below. A row
 counts as killed when its table test or a test added for it in
 dv/mutants/added_tests.tsv fails. A failing bound checker counts, as in make
-test.
+test. The rows of gfl_fec_enc, gfl_align, gfl_spray and gfl_rx_extract
+come from a later run of make mutants with only those four units, after the
+restarted-lane change.
 
 .. list-table::
    :header-rows: 1
@@ -2395,13 +2477,13 @@ test.
      - Waived
      - Known survivors
    * - gfl_fec_enc
-     - 4
-     - 4
+     - 5
+     - 5
      - none
      - none
    * - gfl_align
+     - 4
      - 3
-     - 2
      - M13
      - none
    * - gfl_rs_dec
@@ -2410,18 +2492,18 @@ test.
      - none
      - none
    * - gfl_spray
+     - 11
      - 7
-     - 6
      - M32
-     - none
+     - M44, M46, M47
    * - gfl_replay
      - 4
      - 4
      - none
      - none
    * - gfl_rx_extract
-     - 6
-     - 6
+     - 8
+     - 8
      - none
      - none
    * - gfl_reseq
@@ -2442,7 +2524,8 @@ test.
 
 The reasons for the waived rows are in dv/mutants/waived.tsv. M26 and M32
 are proved equivalent by eqy, and M13 was judged equivalent by reasoning
-only. dv/mutants/known_survivors.tsv holds no row.
+only. The proof of M32 was made before gfl_spray_ctrl spread the last counts
+over STATUS and has not been repeated on the present file. M44, M46 and M47 are known survivors (Restarted lanes).
 
 Six rows survived their first table tests and were killed by tests added for
 them (M04, M21, M24, M27, M31, M34), and M29 and M31 fail on bound checker
