@@ -2352,15 +2352,19 @@ for the new logic, one fault each:
 - M50 drops ``!loss_count`` from the aligner's kept flag.
 - M51 clears the framer's count again while the lane is stopped.
 
-Each row was run on its unit's tests (M50 and M51), or on one schema build
-against the five top_restart tests, the lane tests (top_lane_soft_reset,
+M50 and M51 were run on every test of their unit testbenches. M44, M46, M47
+and M48 were run on one schema build against five restart tests (top_restart_rst_one_lane,
+top_restart_rst_all_lanes, top_restart_unlock_lost, top_restart_tx_en_one_lane
+and top_restart_tx_en_all_lanes), the lane tests (top_lane_soft_reset,
 top_lane_removal, top_lane_remove_nak, top_lane_remove_inflight,
 top_lane_remove_sequence, top_lane_readd_fast, top_lane_rst_pulse,
 top_lane_add, top_one_lane_relock, top_lane_cut_crc and
 top_lock_loss_once_count) and four short tests (top_traffic_pam4x8,
 top_cover_init_reorder, top_cover_init_skew and top_mark_wrap_idle_lane),
-seed 1 with +stop_on_error. The killing tests below also kill their rows on
-seed 2.
+seed 1 with +stop_on_error, and M45 and M49 on the short tests and part of
+the others. M44, M46 and M47 were also run on the four top_restart_many tests
+and the five top_restart_kept tests. The killing tests below also kill their
+rows on seed 2.
 
 .. list-table::
    :header-rows: 1
@@ -2399,19 +2403,20 @@ seed 2.
      - 2025
      - a_count_held_stopped (framer checker)
 
-M48 needs a lane that is locked when a codeword with an all-zero lane field
-arrives, with that codeword's count 0 matching the expected count.
-top_cover_config_min writes LOCK_GOOD 0, so an RX lane locks on its first
-marker, and lane 0's first codeword after rst_n (count 0, lane 0, no slot
-filled) is then the first one judged after lock.
+M48 shows only when a locked lane keeps a codeword whose lane field is all
+zero. The count rule keeps such a codeword when it is the first after lock or
+when the expected count is 0. top_cover_config_min writes LOCK_GOOD 0, so an
+RX lane locks on its first marker, and we take the failure to come from lane
+0's first codeword after rst_n (count 0, lane 0, no slot filled), which is
+then the first codeword after lock.
 
 M44, M46 and M47 survive every test above, and they are listed in
 dv/mutants/known_survivors.tsv with their reasons. M44 differs only when
 the far RX reports a count the restarted stream has not yet sent, which
 needs a last count held over a full count wrap. M46 and M47 change the base
-only after a lane has waited 1024 codewords or more for its release, and in
-these tests a restarted lane is released within about 7,000 cycles of its
-restart.
+only after a lane has waited 1024 codewords or more for its release. In the
+five restart tests a restarted lane takes DATA again within about 7,000
+cycles of its restart, which is under 210 codewords of 34 beats.
 
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~

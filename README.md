@@ -407,7 +407,7 @@ checked which delays those arcs get at BC.
 - The link model is searched to a depth of 20 rules, not exhaustively, and checks no liveness. The replay pipeline model leaves out the output queue, stale acks and the ack timer's count (doc/protocol_model.rst).
 - Mutants M13 (aligner), M32 (sprayer) and M26 (registers) survive their tests and are waived. M26 is proved equivalent by eqy on the present RTL (make mutants-eqy, not in CI), and M32 was proved on gfl_spray_ctrl before it spread the last good counts over STATUS, a change the proof has not yet been repeated on. With JOBS=2 on a machine loaded by other builds, M26 took 174 s on the split register file (gfl_regs with gfl_regs_events) and M32 took 4,667 s in its last run, because its gfl_spray_ctrl now splits into 12,248 partitions after the INIT fill of empty slots. M13 is waived as equivalent by reasoning only.
 - M21 (a first NAK period one cycle longer after a flush) survived its first table test. The specification now places the start and end of the first NAK period after rst_n and after a re-initialization (doc/interface.rst, NAK flits), and top_nak_period_start, now the row's table test, checks them at B through NAK_PERIOD writes timed from those starts. make mutants kills the row there, on the RX NAK checker's a_nak_due_requested. The other rows that survived their first table tests (M04, M24, M27, M31, M34) are now killed by their table tests alone, as doc/test_plan.rst (Mutants) lists. Mutants M06, M07, M20, M23 and M28 left the table because their lines were rewritten.
-- Mutants M44, M46 and M47 of the release window in gfl_spray_dispatch survive every test we ran them on and are listed in dv/mutants/known_survivors.tsv. M44 takes a far count equal to the framer's next count, which only a last count held over a full wrap of 4096 codewords could show. M46 removes the base step and M47 steps from 1024 codewords, and both act only after a restarted lane has waited that long, while the tests release it within about 7,000 cycles. A test that keeps a restarted lane waiting past 2048 codewords, or holds a STATUS over a count wrap, would be needed to kill them (doc/test_plan.rst, Mutants).
+- Mutants M44, M46 and M47 of the release window in gfl_spray_dispatch survive every test we ran them on and are listed in dv/mutants/known_survivors.tsv. M44 takes a far count equal to the framer's next count, which only a last count held over a full wrap of 4096 codewords could show. M46 removes the base step and M47 steps from 1024 codewords, and both act only after a restarted lane has waited that long, while the restart tests release it within about 7,000 cycles. A test that keeps a restarted lane waiting past 2048 codewords, or holds a STATUS over a count wrap, would be needed to kill them (doc/test_plan.rst, Mutants).
 - The decoder's formal proof is bounded at depth 28 at 5-beat codewords, which spans the first codeword's passage at the latency bound with four more queued behind it, but not the second codeword's latency bound or a correcting codeword that follows a correcting one.
 - Each proof of make formal has a 600 s limit. With two jobs on a machine at a load of about 12 the target took 98 s and its longest proof (rs_dec) 57 s, but a run on a machine at a load of 15 to 20 had link_ctrl at 461 s, where a quieter run took 6 s, so a proof can still time out and fail the target on a busy machine.
 - The replay buffer's proof leaves the NAK record scan open and proves the candidate check before a read against the holdoff bits as the unit holds them, but not how those bits are set, cleared and rotated, nor any ack timeout rule. The record queue and scan are proven apart (replay_nak) with free O, N and holdoff bits. The replay proof checks a replay's data against the flit written for its number only while that number has been written once since the flush (Test plan, Formal proofs).
