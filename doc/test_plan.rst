@@ -2361,8 +2361,8 @@ top_lane_remove_sequence, top_lane_readd_fast, top_lane_rst_pulse,
 top_lane_add, top_one_lane_relock, top_lane_cut_crc and
 top_lock_loss_once_count) and four short tests (top_traffic_pam4x8,
 top_cover_init_reorder, top_cover_init_skew and top_mark_wrap_idle_lane),
-seed 1 with +stop_on_error, and M45 and M49 on the short tests and part of
-the others. M44, M46 and M47 were also run on the four top_restart_many tests
+seed 1 with +stop_on_error. M45 was run on the restart and lane tests and
+the first three short tests, and M49 on those three short tests only. M44, M46 and M47 were also run on the four top_restart_many tests
 and the five top_restart_kept tests. The killing tests below also kill their
 rows on seed 2.
 
