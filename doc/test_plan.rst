@@ -2417,6 +2417,11 @@ needs a last count held over a full count wrap. M46 and M47 change the base
 only after a lane has waited 1024 codewords or more for its release. In the
 five restart tests a restarted lane takes DATA again within about 7,000
 cycles of its restart, which is under 210 codewords of 34 beats.
+top_restart_long_wait holds a lane for about 2,200 codewords, but it was not
+run on these rows, and by our reasoning it would not kill them. Without the
+step (M46) the window still holds every count sent since the restart until
+the wait nears 4096 codewords, and a step from 1024 (M47) still leaves the
+far count of the last round trip inside it.
 
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
