@@ -407,7 +407,7 @@ checked which delays those arcs get at BC.
 - The link model is searched to a depth of 20 rules, not exhaustively, and checks no liveness. The replay pipeline model leaves out the output queue, stale acks and the ack timer's count (doc/protocol_model.rst).
 - Mutants M13 (aligner), M32 (sprayer) and M26 (registers) survive their tests and are waived. M26 is proved equivalent by eqy on the present RTL (make mutants-eqy, not in CI), and M32 was proved on gfl_spray_ctrl before it spread the last good counts over STATUS, a change the proof has not yet been repeated on. With JOBS=2 on a machine loaded by other builds, M26 took 174 s on the split register file (gfl_regs with gfl_regs_events) and M32 took 4,667 s in its last run, because its gfl_spray_ctrl now splits into 12,248 partitions after the INIT fill of empty slots. M13 is waived as equivalent by reasoning only.
 - M21 (a first NAK period one cycle longer after a flush) survived its first table test. The specification now places the start and end of the first NAK period after rst_n and after a re-initialization (doc/interface.rst, NAK flits), and top_nak_period_start, now the row's table test, checks them at B through NAK_PERIOD writes timed from those starts. make mutants kills the row there, on the RX NAK checker's a_nak_due_requested. The other rows that survived their first table tests (M04, M24, M27, M31, M34) are now killed by their table tests alone, as doc/test_plan.rst (Mutants) lists. Mutants M06, M07, M20, M23 and M28 left the table because their lines were rewritten.
-- Mutants M44, M46 and M47 of the release window in gfl_spray_dispatch survive every test we ran them on and are listed in dv/mutants/known_survivors.tsv. M44 takes a far count equal to the framer's next count, which only a last count held over a full wrap of 4096 codewords could show. M46 removes the base step and M47 steps from 1024 codewords, and both act only after a restarted lane has waited that long, while the restart tests release it within about 7,000 cycles. A test that keeps a restarted lane waiting past 2048 codewords, or holds a STATUS over a count wrap, would be needed to kill them (doc/test_plan.rst, Mutants).
+- Mutants M44, M46 and M47 of the release window in gfl_spray_dispatch survive every test we ran them on and are listed in dv/mutants/known_survivors.tsv. M44 takes a far count equal to the framer's next count, which only a last count held over a full wrap of 4096 codewords could show. M46 removes the base step and M47 steps from 1024 codewords. Both act only after a restarted lane has waited that long, and top_restart_long_wait, which waits about 2,200 codewords, was not run on them. By our reasoning it would not kill them either, because without the step the window still holds every count sent since the restart until the wait nears 4096 codewords, and a step from 1024 still leaves the far count of the last round trip inside it. Killing M46 needs a wait of about 4096 codewords or a STATUS held over a count wrap (doc/test_plan.rst, Mutants).
 - The decoder's formal proof is bounded at depth 28 at 5-beat codewords, which spans the first codeword's passage at the latency bound with four more queued behind it, but not the second codeword's latency bound or a correcting codeword that follows a correcting one.
 - Each proof of make formal has a 600 s limit. With two jobs on a machine at a load of about 12 the target took 98 s and its longest proof (rs_dec) 57 s, but a run on a machine at a load of 15 to 20 had link_ctrl at 461 s, where a quieter run took 6 s, so a proof can still time out and fail the target on a busy machine.
 - The replay buffer's proof leaves the NAK record scan open and proves the candidate check before a read against the holdoff bits as the unit holds them, but not how those bits are set, cleared and rotated, nor any ack timeout rule. The record queue and scan are proven apart (replay_nak) with free O, N and holdoff bits. The replay proof checks a replay's data against the flit written for its number only while that number has been written once since the flush (Test plan, Formal proofs).
@@ -423,4 +423,4 @@ checked which delays those arcs get at BC.
 - top_status_epoch_edge shows the STATUS number rule at the epoch change only at B's RX port. It lines a STATUS up with the INIT that changes B's stored peer epoch, both in slot 0 of codewords whose last beats are pinned, and takes the two flits to be taken after the same delay, which the ports cannot show. With the pinned beats held 60 cycles the delay from the port to B's LINK_STATUS varied from 18 to 28 cycles between rounds, because a spoiled codeword could still be in a pinned lane's decoder, and the rounds at 2 and 3 cycles disagreed with the rule. Held 150 cycles, the delay was 18 cycles in all nine rounds on seed 1, the test checks that it does not vary, and every round follows the rule (old epoch and kept number at 0 and 1 cycles, new epoch and no kept number at 2 and 3).
 - Goodput with errors at the 1 us loop has little margin. Seed 1 of top_goodput gives 98.10% from A to B, about 0.5 point below what its replays and NAKs account for, and that gap has not been explained. Recovering a loss takes about two loops plus 60 cycles on the lanes (doc/test_plan.rst, Goodput, complete loop), and a full window of 1,024 flits lasts about 950 cycles, so the window starts to hold the TX once the complete loop under errors passes about 420 cycles. With the lane delay forced to 97 cycles, which gives a complete loop of 467 cycles under these errors, goodput with errors was 96.7% (A to B) and 95.9% (B to A) on seed 1. That run is not a committed test. The recovery path has not been shortened.
 - The aligner's cover probe in the testbench sorts lock losses by cause from every decoder verdict, including the stale verdicts of codewords passed before a loss, which the aligner itself ignores. Only coverage sampling is affected.
-- A restarted TX lane is released by a STATUS whose last count for it names a codeword of the restarted stream (doc/interface.rst, Restarted lanes). A count of the old stream falls in the accepted range only when the STATUS that carries it is taken 4096 or more codewords of the lane after that codeword was sent. That needs a far RX lane that receives no beat for that long (over 139,000 cycles at PAM4) while a NOBEAT_TIMEOUT above that keeps it locked, and the lane would then be released early and the flits placed on it lost and replayed. No test reaches that case. When the far RX keeps lock through the restart, or its first correctable codeword after a relock has an all-zero lane field (lane 0, five NULL slots, count 0), which the last count leaves out, the lane waits for the next periodic STATUS, up to STATUS_PERIOD cycles. The restart tests run with one TX lane or all eight enabled on the eight-lane testbench, because tb_top fixes eight lanes, so no build with NUM_LANES 1 has been run.
+- A restarted TX lane is released by a STATUS whose last count for it names a codeword of the restarted stream (doc/interface.rst, Restarted lanes). A count of the old stream falls in the accepted range only when the STATUS that carries it is taken 4096 or more codewords of the lane after that codeword was sent. That needs a far RX lane that receives no beat for that long (over 139,000 cycles at PAM4) while a NOBEAT_TIMEOUT above that keeps it locked, and the lane would then be released early and the flits placed on it lost and replayed. No test reaches that case. When the far RX keeps lock through the restart, or its first correctable codeword after a relock has an all-zero lane field (lane 0, five NULL slots, count 0), which the last count leaves out, the lane waits for the next periodic STATUS, up to STATUS_PERIOD cycles (top_restart_kept_lock shows the first case, the second has no test). The restart tests run with one TX lane or all eight enabled on the eight-lane testbench, because tb_top fixes eight lanes, so no build with NUM_LANES 1 has been run.
