@@ -29,6 +29,7 @@ module tb_gls_align;
   wire al_locked;
   wire al_ev_lock_loss;
   wire al_cw_stale;
+  wire al_cw_kept;
 
   gfl_align u_dut (
       .clk               (clk),
@@ -49,11 +50,12 @@ module tb_gls_align;
       .al_data           (al_data),
       .al_locked         (al_locked),
       .al_ev_lock_loss   (al_ev_lock_loss),
-      .al_cw_stale       (al_cw_stale)
+      .al_cw_stale       (al_cw_stale),
+      .al_cw_kept        (al_cw_kept)
   );
 
   // Control outputs only, because al_data is undefined while al_valid is low
-  wire [4:0] control_all = {al_valid, al_start, al_locked, al_ev_lock_loss, al_cw_stale};
+  wire [5:0] control_all = {al_valid, al_start, al_locked, al_ev_lock_loss, al_cw_stale, al_cw_kept};
 
   task check_known;
     input [8*48-1:0] what;

@@ -9,6 +9,7 @@ module tb_gls_fec_enc;
   localparam integer RUN_CYCLES = 600;
 
   `include "syn/gls/gls_random_run.vh"
+  `include "syn/gls/gls_signature.vh"
 
   // INPUTS
   reg cfg_lane_rst;
@@ -21,6 +22,7 @@ module tb_gls_fec_enc;
   // OUTPUTS
   wire enc_slot_req;
   wire [GFL_BEAT_W-1:0] pma_tx_data;
+  wire [GFL_LF_COUNT_W-1:0] enc_next_count;
 
   gfl_fec_enc u_dut (
       .clk           (clk),
@@ -32,7 +34,8 @@ module tb_gls_fec_enc;
       .sp_slot_valid (sp_slot_valid),
       .sp_slot_flit  (sp_slot_flit),
       .pma_tx_strobe (pma_tx_strobe),
-      .pma_tx_data   (pma_tx_data)
+      .pma_tx_data   (pma_tx_data),
+      .enc_next_count(enc_next_count)
   );
 
   integer word;
@@ -46,10 +49,17 @@ module tb_gls_fec_enc;
         $display("TEST FAILED: enc_slot_req unknown %0s at cycle %0d", what, cycle);
         errors = errors + 1;
       end
+      if (^enc_next_count === 1'bx) begin
+        $display("TEST FAILED: enc_next_count unknown %0s at cycle %0d", what, cycle);
+        errors = errors + 1;
+      end
       if (step >= WARMUP_CYCLES && pma_tx_strobe && (^pma_tx_data === 1'bx)) begin
         $display("TEST FAILED: pma_tx_data unknown at a strobe at cycle %0d", cycle);
         errors = errors + 1;
       end
+      fold_signature({{(SIGNATURE_IN_W - 1 - GFL_LF_COUNT_W - GFL_BEAT_W) {1'b0}}, enc_slot_req,
+                      enc_next_count, (step >= WARMUP_CYCLES && pma_tx_strobe) ? pma_tx_data :
+                      {GFL_BEAT_W{1'b0}}});
       if (enc_slot_req === 1'b1) begin
         req_count = req_count + 1;
       end
@@ -69,9 +79,10 @@ module tb_gls_fec_enc;
   endtask
 
   // STIMULUS
-  // Inputs are always known, so enc_slot_req must be known from reset on
+  // Inputs are always known, so enc_slot_req and enc_next_count must be known from reset on
   initial begin
     start_bench;
+    signature = 32'd0;
     req_count = 0;
 
     cfg_lane_rst = 1'b0;
@@ -90,7 +101,8 @@ module tb_gls_fec_enc;
       errors = errors + 1;
     end
     if (errors == 0) begin
-      $display("TEST PASSED: gfl_fec_enc, %0d cycles, %0d slot requests", cycle, req_count);
+      $display("TEST PASSED: gfl_fec_enc, %0d cycles, %0d slot requests, signature %h", cycle,
+               req_count, signature);
     end
     $finish;
   end

@@ -35,8 +35,7 @@ module tb_gls_rx_check;
   wire [GFL_NAK_MAP_W-1:0] ex_nak_rx_map;
   wire [GFL_STATUS_MASK_W-1:0] ex_far_locked;
   wire [GFL_STATUS_MASK_W-1:0] ex_far_healthy;
-  wire [GFL_STATUS_RELOCKS_W-1:0] ex_far_relock;
-  wire ex_far_relock_valid;
+  wire [GFL_STATUS_LASTS_W-1:0] ex_far_last;
   wire ex_init_rx_valid;
   wire [GFL_EPOCH_W-1:0] ex_init_rx_epoch;
   wire ex_init_rx_echo_valid;
@@ -73,8 +72,7 @@ module tb_gls_rx_check;
       .ex_nak_rx_map        (ex_nak_rx_map),
       .ex_far_locked        (ex_far_locked),
       .ex_far_healthy       (ex_far_healthy),
-      .ex_far_relock        (ex_far_relock),
-      .ex_far_relock_valid  (ex_far_relock_valid),
+      .ex_far_last          (ex_far_last),
       .ex_init_rx_valid     (ex_init_rx_valid),
       .ex_init_rx_epoch     (ex_init_rx_epoch),
       .ex_init_rx_echo_valid(ex_init_rx_echo_valid),
@@ -91,8 +89,8 @@ module tb_gls_rx_check;
 
   // Sequence numbers, payloads, acks, NAK bodies, INIT fields and marks are
   // data, each checked only with its valid bit
-  localparam integer CONTROL_W = 3 * PORTS + 2 * GFL_STATUS_MASK_W + GFL_STATUS_RELOCKS_W +
-      3 * GFL_EVENT_COUNT_W + 4;
+  localparam integer CONTROL_W = 3 * PORTS + 2 * GFL_STATUS_MASK_W + GFL_STATUS_LASTS_W +
+      3 * GFL_EVENT_COUNT_W + 3;
 
   wire [CONTROL_W-1:0] control_all = {
     ex_rs_wr_valid,
@@ -100,8 +98,7 @@ module tb_gls_rx_check;
     ex_nak_rx_valid,
     ex_far_locked,
     ex_far_healthy,
-    ex_far_relock,
-    ex_far_relock_valid,
+    ex_far_last,
     ex_init_rx_valid,
     ex_ev_crc_err,
     ex_ev_stale,

@@ -9,6 +9,7 @@ module tb_gls_rx_health;
   localparam integer RUN_CYCLES = 600;
 
   `include "syn/gls/gls_random_run.vh"
+  `include "syn/gls/gls_signature.vh"
 
   // INPUTS
   reg [NUM_LANES-1:0] cfg_lane_rst;
@@ -19,6 +20,7 @@ module tb_gls_rx_health;
   reg [NUM_LANES-1:0] al_locked;
   reg [NUM_LANES-1:0] al_ev_lock_loss;
   reg [NUM_LANES-1:0] al_cw_stale;
+  reg [NUM_LANES-1:0] al_cw_kept;
   reg [NUM_LANES-1:0] dec_valid;
   reg [NUM_LANES-1:0] dec_last;
   reg [NUM_LANES-1:0] dec_uncorr;
@@ -30,7 +32,7 @@ module tb_gls_rx_health;
   wire [NUM_LANES*GFL_LANE_W-1:0] ex_lane_id;
   wire [GFL_STATUS_MASK_W-1:0] ex_local_locked;
   wire [GFL_STATUS_MASK_W-1:0] ex_local_healthy;
-  wire [GFL_STATUS_RELOCKS_W-1:0] ex_local_relock;
+  wire [GFL_STATUS_LASTS_W-1:0] ex_local_last;
 
   // The netlist is synthesized at the default of eight lanes and has no parameter
   gfl_rx_health u_dut (
@@ -44,6 +46,7 @@ module tb_gls_rx_health;
       .al_locked        (al_locked),
       .al_ev_lock_loss  (al_ev_lock_loss),
       .al_cw_stale      (al_cw_stale),
+      .al_cw_kept       (al_cw_kept),
       .dec_valid        (dec_valid),
       .dec_last         (dec_last),
       .dec_uncorr       (dec_uncorr),
@@ -53,11 +56,11 @@ module tb_gls_rx_health;
       .ex_lane_id       (ex_lane_id),
       .ex_local_locked  (ex_local_locked),
       .ex_local_healthy (ex_local_healthy),
-      .ex_local_relock  (ex_local_relock)
+      .ex_local_last    (ex_local_last)
   );
 
-  wire [NUM_LANES*(1+GFL_LANE_W)+2*GFL_STATUS_MASK_W+GFL_STATUS_RELOCKS_W-1:0] outputs_all = {
-    ex_lane_healthy, ex_lane_id, ex_local_locked, ex_local_healthy, ex_local_relock
+  wire [NUM_LANES*(1+GFL_LANE_W)+2*GFL_STATUS_MASK_W+GFL_STATUS_LASTS_W-1:0] outputs_all = {
+    ex_lane_healthy, ex_lane_id, ex_local_locked, ex_local_healthy, ex_local_last
   };
 
   task check_known;
@@ -67,6 +70,7 @@ module tb_gls_rx_health;
         $display("TEST FAILED: output unknown %0s at cycle %0d (%b)", what, cycle, outputs_all);
         errors = errors + 1;
       end
+      fold_signature(outputs_all);
     end
   endtask
 
@@ -83,6 +87,7 @@ module tb_gls_rx_health;
       al_ev_lock_loss = al_locked & ~locked_next;
       al_locked = locked_next;
       al_cw_stale = ({$random(seed)} % 8) == 0 ? $random(seed) : {NUM_LANES{1'b0}};
+      al_cw_kept = locked_next & (({$random(seed)} % 4) == 0 ? $random(seed) : {NUM_LANES{1'b1}});
       cfg_lane_rst = ({$random(seed)} % 53) == 0 ? $random(seed) : {NUM_LANES{1'b0}};
       dec_valid = $random(seed);
       dec_last = $random(seed);
@@ -95,6 +100,7 @@ module tb_gls_rx_health;
   // STIMULUS
   initial begin
     start_bench;
+    signature = 32'd0;
 
     cfg_lane_rst = {NUM_LANES{1'b0}};
     cfg_health_window = 4;
@@ -104,6 +110,7 @@ module tb_gls_rx_health;
     al_locked = {NUM_LANES{1'b0}};
     al_ev_lock_loss = {NUM_LANES{1'b0}};
     al_cw_stale = {NUM_LANES{1'b0}};
+    al_cw_kept = {NUM_LANES{1'b0}};
     dec_valid = {NUM_LANES{1'b0}};
     dec_last = {NUM_LANES{1'b0}};
     dec_uncorr = {NUM_LANES{1'b0}};
@@ -115,7 +122,7 @@ module tb_gls_rx_health;
     run_random;
 
     if (errors == 0) begin
-      $display("TEST PASSED: gfl_rx_health, %0d cycles", cycle);
+      $display("TEST PASSED: gfl_rx_health, %0d cycles, signature %h", cycle, signature);
     end
     $finish;
   end

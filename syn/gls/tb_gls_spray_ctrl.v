@@ -24,7 +24,7 @@ module tb_gls_spray_ctrl;
   reg [GFL_STATUS_NUM_W-1:0] lc_status_num;
   reg [GFL_STATUS_MASK_W-1:0] ex_local_locked;
   reg [GFL_STATUS_MASK_W-1:0] ex_local_healthy;
-  reg [GFL_STATUS_RELOCKS_W-1:0] ex_local_relock;
+  reg [GFL_STATUS_LASTS_W-1:0] ex_local_last;
   reg ex_nak_req_valid;
   reg [GFL_SEQ_W-1:0] ex_nak_req_base;
   reg [GFL_NAK_MAP_W-1:0] ex_nak_req_map;
@@ -66,7 +66,7 @@ module tb_gls_spray_ctrl;
       .lc_status_num      (lc_status_num),
       .ex_local_locked    (ex_local_locked),
       .ex_local_healthy   (ex_local_healthy),
-      .ex_local_relock    (ex_local_relock),
+      .ex_local_last      (ex_local_last),
       .ex_nak_req_valid   (ex_nak_req_valid),
       .sp_nak_req_ready   (sp_nak_req_ready),
       .ex_nak_req_base    (ex_nak_req_base),
@@ -169,7 +169,9 @@ module tb_gls_spray_ctrl;
       lc_status_num = lc_status_num + lc_status_send;
       ex_local_locked = $random(seed);
       ex_local_healthy = $random(seed);
-      ex_local_relock = $random(seed);
+      for (lane = 0; lane < GFL_STATUS_MASK_W; lane = lane + 1) begin
+        ex_local_last[lane*GFL_STATUS_LAST_W+:GFL_STATUS_LAST_W] = $random(seed);
+      end
 
       if (nak_taken || !ex_nak_req_valid) begin
         ex_nak_req_valid = ({$random(seed)} % 5) == 0;
@@ -201,7 +203,7 @@ module tb_gls_spray_ctrl;
     lc_status_num = {GFL_STATUS_NUM_W{1'b0}};
     ex_local_locked = {GFL_STATUS_MASK_W{1'b0}};
     ex_local_healthy = {GFL_STATUS_MASK_W{1'b0}};
-    ex_local_relock = {GFL_STATUS_RELOCKS_W{1'b0}};
+    ex_local_last = {GFL_STATUS_LASTS_W{1'b0}};
     ex_nak_req_valid = 1'b0;
     ex_nak_req_base = {GFL_SEQ_W{1'b0}};
     ex_nak_req_map = {GFL_NAK_MAP_W{1'b0}};

@@ -22,9 +22,9 @@ module tb_gls_spray_dispatch;
   reg [NUM_LANES-1:0] cfg_lane_rst;
   reg [GFL_STATUS_MASK_W-1:0] ex_far_locked;
   reg [GFL_STATUS_MASK_W-1:0] ex_far_healthy;
-  reg [GFL_STATUS_RELOCKS_W-1:0] ex_far_relock;
-  reg ex_far_relock_valid;
+  reg [GFL_STATUS_LASTS_W-1:0] ex_far_last;
   reg [NUM_LANES-1:0] enc_slot_req;
+  reg [NUM_LANES*GFL_LF_COUNT_W-1:0] enc_next_count;
   reg [NUM_LANES*QUEUE_COUNT_W-1:0] lane_count;
   reg [NUM_LANES*QUEUE_COUNT_W-1:0] lane_count_next;
   reg [NUM_LANES-1:0] ctrl_busy;
@@ -64,9 +64,9 @@ module tb_gls_spray_dispatch;
       .cfg_lane_rst        (cfg_lane_rst),
       .ex_far_locked       (ex_far_locked),
       .ex_far_healthy      (ex_far_healthy),
-      .ex_far_relock       (ex_far_relock),
-      .ex_far_relock_valid (ex_far_relock_valid),
+      .ex_far_last         (ex_far_last),
       .enc_slot_req        (enc_slot_req),
+      .enc_next_count      (enc_next_count),
       .lane_count          (lane_count),
       .lane_count_next     (lane_count_next),
       .ctrl_busy           (ctrl_busy),
@@ -141,6 +141,8 @@ module tb_gls_spray_dispatch;
   integer port;
   reg [GFL_SEQ_W-1:0] next_seq;
   reg [GFL_SEQ_W-1:0] replay_seq;
+  reg last_update;
+  reg [GFL_LF_COUNT_W-1:0] far_count;
 
   task drive_inputs;
     begin
@@ -152,14 +154,21 @@ module tb_gls_spray_dispatch;
       cfg_lane_rst = ({$random(seed)} % 50) == 0 ? $random(seed) : {NUM_LANES{1'b0}};
       ex_far_locked = step > 10 && ({$random(seed)} % 40) != 0 ? running_seen : $random(seed);
       ex_far_healthy = ex_far_locked & (({$random(seed)} % 8) == 0 ? $random(seed) : 8'hff);
-      if (({$random(seed)} % 30) == 0) begin
-        ex_far_relock = $random(seed);
-        ex_far_relock_valid = !lc_flush;
-      end
+      last_update = ({$random(seed)} % 30) == 0;
       lc_reinit_next = ({$random(seed)} % 150) == 0;
       lc_flush = lc_reinit_next || (lc_flush && ({$random(seed)} % 2) == 0);
 
+      // Framer counts step now and then. A STATUS reports counts up to 11
+      // codewords behind them, which releases some held lanes and not others.
       for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin
+        enc_next_count[lane*GFL_LF_COUNT_W+:GFL_LF_COUNT_W] =
+            enc_next_count[lane*GFL_LF_COUNT_W+:GFL_LF_COUNT_W] + (({$random(seed)} % 4) == 0);
+        if (last_update) begin
+          far_count = enc_next_count[lane*GFL_LF_COUNT_W+:GFL_LF_COUNT_W] - {$random(seed)} % 12;
+          ex_far_last[lane*GFL_STATUS_LAST_W+:GFL_STATUS_LAST_W] = {
+            ({$random(seed)} % 8) != 0, far_count
+          };
+        end
         enc_slot_req[lane] = ({$random(seed)} % 6) == 0;
         lane_count[lane*QUEUE_COUNT_W+:QUEUE_COUNT_W] = {$random(seed)} % 3;
         lane_count_next[lane*QUEUE_COUNT_W+:QUEUE_COUNT_W] = {$random(seed)} % 3;
@@ -216,9 +225,9 @@ module tb_gls_spray_dispatch;
     cfg_lane_rst = {NUM_LANES{1'b0}};
     ex_far_locked = {GFL_STATUS_MASK_W{1'b0}};
     ex_far_healthy = {GFL_STATUS_MASK_W{1'b0}};
-    ex_far_relock = {GFL_STATUS_RELOCKS_W{1'b0}};
-    ex_far_relock_valid = 1'b0;
+    ex_far_last = {GFL_STATUS_LASTS_W{1'b0}};
     enc_slot_req = {NUM_LANES{1'b0}};
+    enc_next_count = {NUM_LANES * GFL_LF_COUNT_W{1'b0}};
     lane_count = {NUM_LANES * QUEUE_COUNT_W{1'b0}};
     lane_count_next = {NUM_LANES * QUEUE_COUNT_W{1'b0}};
     ctrl_busy = {NUM_LANES{1'b0}};
