@@ -238,15 +238,17 @@ timing report.
 | gfl_rs_ribm | 25,002 | 0 | 0 | 1481.2 | 42.2 | 2136.7 | 59.0 | 1866.1 | 26.4 | 2184.9 | 34.0 | 8.8 GB | 30 min | `make pnr-gfl_rs_ribm` |
 | gfl_rs_roots | 7,077 | 0 | 0 | 1578.2 | 62.3 | 2129.0 | 69.9 | 1888.7 | 34.8 | 2182.3 | 36.7 | 3.5 GB | 17 min | `make pnr-gfl_rs_roots` |
 | gfl_rx_lane | 14,369 | 0 | 0 | 447.2 | 42.9 | 2141.9 | 46.5 | 1368.9 | 24.2 | 2188.8 | 25.7 | 6.2 GB | 30 min | `make pnr-gfl_rx_lane` |
-| gfl_rx_health | 5,557 | 0 | 0 | 1270.3 | 40.5 | 1786.3 | 49.0 | 1762.8 | 22.9 | 2030.7 | 29.9 | 3.1 GB | 10 min | `make pnr-gfl_rx_health` |
+| gfl_rx_health | 7,551 | 0 | 0 | 1187.0 | 47.4 | 1679.6 | 45.8 | 1744.8 | 27.6 | 1976.3 | 29.0 | 3.0 GB | 71 min | `make pnr-gfl_rx_health` |
 | gfl_reseq_release | 412 | 0 | 0 | 1132.7 | 36.9 | 2043.4 | 30.5 | 1425.4 | 26.1 | 2154.1 | 21.8 | 1.1 GB | 2 min | `make pnr-gfl_reseq_release` |
 
 Every row comes from a complete `make pnr-<unit>` run from a clean start
 under the present SDC, with two threads (PNR_CORES=2) beside one other
-layout run and testbench builds (a load average of 3 to 14). gfl_align and
-gfl_rx_health ran on the present RTL, with the stale verdict mark
-(al_cw_stale) and, in gfl_rx_health, the lock counts of STATUS. The other
-units ran on the release RTL, and their RTL has not changed since.
+layout run and testbench builds. gfl_align and gfl_rx_health ran side by
+side on the present RTL, with the last good counts of STATUS (al_cw_kept
+and, in gfl_rx_health, the last good count of each lane). The machine was
+busier for them than for the others (a load average of 12 to 37 against 3
+to 14), which accounts for most of their longer wall times. The other units
+ran on the release RTL, and their RTL has not changed since.
 
 gfl_regs ran on the release RTL (gfl_regs with gfl_regs_events and its
 gfl_regs_counter instances) with two threads and the dense pin settings of
@@ -338,8 +340,9 @@ RTL first. The testbenches share their clock, reset and random run steps
 through two include files in syn/gls, so each holds only what is particular
 to its unit.
 
-Before the routed netlists of the present RTL were ready, we ran `make gls`
-with GLS_SYNTH_UNITS naming all eight units that have a reset testbench, each
+After the testbenches moved their shared steps into the include files, and
+before routed netlists of that RTL were in the build, we ran `make gls` with
+GLS_SYNTH_UNITS naming all eight units that had a reset testbench, each
 on the netlist of its own `make synth-<unit>` inside that run. It passed all
 18 checks (seed 1), which are the RTL and the netlist of each unit and the two
 RAM wrapper views. The testbenches from before the include files gave the
@@ -352,6 +355,13 @@ netlists of the layouts in the Layout table. A netlist run must end on the
 same PASS line as its RTL run, with the same counts and output signature.
 The reset testbenches of the sub-blocks not yet laid out pass on their
 synthesis netlists (syn/README.rst, Gate-level check).
+
+The last good counts of STATUS changed the ports of gfl_align,
+gfl_rx_health, gfl_rx_check, gfl_spray_ctrl, gfl_spray_dispatch and
+gfl_fec_enc, and their testbenches were updated with them. On that RTL,
+`make gls-gfl_align` and `make gls-gfl_rx_health` pass on the routed netlists
+of the new layouts, and the other four pass on their synthesis netlists, run
+as `make gls-<unit>` with GLS_SYNTH_UNITS naming them (seed 1).
 
 The synthesized gfl_rs_syndrome netlist used to leave one syndrome
 bit unknown for the whole first codeword, where the RTL gave known values.
@@ -413,7 +423,7 @@ checked which delays those arcs get at BC.
 - Each schema row's test is the candidate that killed it in the least CPU time in one timing run on seed 1 (doc/test_plan.rst, Choice of tests). The candidates were the row's own tests, the 14 top-level tests with the lowest CPU time and five to eight tests of its unit, not the whole suite. The 19 rows killed within 4 s were run on only 9 to 11 of their candidates, the timings are single runs on a machine loaded far beyond its cores, and the FEC units' rows keep their unit tests without a comparison. The schema build is most of the time of make mutants (1,424 of 1,558 s), so the test choice saves CPU time but little wall time.
 - The CPU time of the top-level tests depends on the load of the machine far more than on the RTL. top_goodput took 92 CPU-seconds on the present RTL and 90 s on the commit before the sub-block splits of the sprayer's ingress, the replay buffer and the resequencer and the counter module of gfl_regs_events, run at the same time with the same goodput figures (make top_goodput). It took 146 s in the two-core .ci/run before those changes, and 494 s and 277 s in the two .ci/runs after them, which shared the machine with other work. The splits did not slow the simulation. Verilator inlines every new sub-block into gfl_top, the two models differ by 1% in code size, and a profile of top_traffic_pam4x8 shows no port copies. About 38% of its time goes to the 16 decoders (gfl_rs_dec, which is not inlined) and 39% to the rest of the two gfl_top. The model's code is about 21 MB, so we expect it to slow down most when layout runs and builds share the caches and memory bus, but we have not measured that. Keeping the lane units (gfl_align, gfl_fec_enc, gfl_spray_lane, gfl_rx_lane) out of line made top_goodput 11% slower, and -O2 in place of -O1 for the per-cycle code gained 3% for 9 more CPU-minutes of build, so the build settings are unchanged. .ci/run took 22 minutes on two cores beside one layout run (Measured results).
 - gfl_top at eight lanes is synthesized from unit netlists (`make synth-full`), so nothing is optimized across unit boundaries, and it is timed before placement only. The figures of make synth-full come from the RTL before the last design review fixes and before the sub-block splits of the sprayer's ingress, the replay buffer and the resequencer, and the target was not run again on the release RTL: a run started on it was stopped after 45 minutes, still in the sprayer and extractor, to leave the machine to the CI run.
-- Layout: gfl_link_ctrl, gfl_align, gfl_regs, gfl_rs_syndrome, gfl_rs_ribm, gfl_rs_roots, gfl_rx_lane, gfl_rx_health and gfl_reseq_release are routed and pass, with recovery and removal checked, and make gls passes on each routed netlist. All nine ran under the present SDC, which counts the minimum input delays from the earliest flop, gfl_align and gfl_rx_health on the present RTL with the stale verdict mark (al_cw_stale) and the others on the release RTL, which has not changed in those units. gfl_fec_enc is a listed miss after two attempts (best 9,933 violations after one detailed routing pass). gfl_reseq_bank, gfl_replay_bank and gfl_spray_ctrl were stopped on their first attempt, and gfl_rs_forney and eleven more sub-blocks of the sprayer, the extractor, the replay buffer and the resequencer have not been laid out, so the layouts cover only part of the block (Layout, What the runs cover). The decoder's own codeword buffer, queue and output stage sit in gfl_rs_dec beside its sub-blocks and have no layout target.
+- Layout: gfl_link_ctrl, gfl_align, gfl_regs, gfl_rs_syndrome, gfl_rs_ribm, gfl_rs_roots, gfl_rx_lane, gfl_rx_health and gfl_reseq_release are routed and pass, with recovery and removal checked, and make gls passes on each routed netlist. All nine ran under the present SDC, which counts the minimum input delays from the earliest flop, gfl_align and gfl_rx_health on the present RTL with the last good counts of STATUS and the others on the release RTL, which has not changed in those units. gfl_fec_enc is a listed miss after two attempts (best 9,933 violations after one detailed routing pass). gfl_reseq_bank, gfl_replay_bank and gfl_spray_ctrl were stopped on their first attempt, and gfl_rs_forney and eleven more sub-blocks of the sprayer, the extractor, the replay buffer and the resequencer have not been laid out, so the layouts cover only part of the block (Layout, What the runs cover). The decoder's own codeword buffer, queue and output stage sit in gfl_rs_dec beside its sub-blocks and have no layout target.
 - `make gls-top` has run with five units as gates (gfl_link_ctrl, gfl_regs, gfl_align, gfl_rs_syndrome and gfl_rs_roots). gfl_spray, gfl_rx_extract, gfl_replay, gfl_reseq, gfl_fec_enc, gfl_rs_ribm and gfl_rs_forney have not yet run as gates in it, although the target swaps them by default. The netlists of gfl_rs_ribm, gfl_rs_forney and gfl_rx_extract are synthesized on the present RTL and all eight libraries are built (gfl_rx_extract at eight lanes in 28 min 49 s at 3.7 GB), but the testbench was not, because the machine seldom had 8 GB of memory free beside the layout runs and the libraries were ready too late for its hour-long build. gfl_spray, gfl_replay, gfl_reseq and gfl_fec_enc were not synthesized for it, because their RTL is being restructured. tb_top fixes eight lanes, so a run at fewer lanes would need a lane parameter in tb_top. The unit wrappers pass inputs to the gates 1 fs late, which orders the library calls after the RTL flops of the same edge and is not a timing check. The two flop cell models are our own (syn/models/asap7_flops.v), because the platform's UDP flops race the RTL in Verilator.
 - The PROTOCOL cause is raised in top_irq_errors by a test hook that adds a valid codeword onto the one carrying a chosen flit, so the far RX takes a well-formed replay 1536 numbers ahead of E, or the same flit with an ack past its N-1. The lane model has no hook of its own for this.
 - top_irq_w1c_meet sees a W1C write meet its event only through irq, with one cause enabled and writes every two cycles. top_irq_w1c_last_bit places a write of the last enabled lane bit on the cycle in which another lane's lost-lock bit sets, but it times the write from delays it measures on the ports itself, because the specification does not fix the delay from the last valid beat to the loss of lock. The cover probe's meet_w1c point still treats IRQ_STATUS bit 2 as a W1C event bit of release 2.0.
