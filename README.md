@@ -232,7 +232,7 @@ timing report.
 | unit | cells | unrouted | DRC | WC setup | WC hold | WC recovery | WC removal | BC setup | BC hold | BC recovery | BC removal | peak memory | wall time | target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | gfl_link_ctrl | 1,480 | 0 | 0 | 1517.1 | 34.1 | 1880.1 | 23.7 | 1895.8 | 24.6 | 2072.1 | 20.0 | 1.3 GB | 4 min | `make pnr-gfl_link_ctrl` |
-| gfl_align | 10,299 | 0 | 0 | 996.9 | 60.7 | 1920.5 | 56.9 | 1681.1 | 32.7 | 2082.3 | 36.2 | 4.3 GB | 23 min | `make pnr-gfl_align` |
+| gfl_align | 9,891 | 0 | 0 | 933.2 | 41.9 | 1859.5 | 44.6 | 1674.8 | 25.0 | 2052.4 | 30.4 | 4.1 GB | 101 min | `make pnr-gfl_align` |
 | gfl_regs | 14,927 | 0 | 0 | 1074.5 | 28.1 | 1518.6 | 29.6 | 1700.8 | 19.5 | 1859.1 | 23.4 | 5.9 GB | 29 min | `make pnr-gfl_regs` |
 | gfl_rs_syndrome | 11,711 | 0 | 0 | 1293.0 | 63.9 | 1766.0 | 47.0 | 1779.6 | 35.9 | 1968.0 | 34.2 | 5.3 GB | 42 min | `make pnr-gfl_rs_syndrome` |
 | gfl_rs_ribm | 25,002 | 0 | 0 | 1481.2 | 42.2 | 2136.7 | 59.0 | 1866.1 | 26.4 | 2184.9 | 34.0 | 8.8 GB | 30 min | `make pnr-gfl_rs_ribm` |
@@ -246,7 +246,7 @@ under the present SDC, with two threads (PNR_CORES=2) beside one other
 layout run and testbench builds. gfl_align and gfl_rx_health ran side by
 side on the present RTL, with the last good counts of STATUS (al_cw_kept
 and, in gfl_rx_health, the last good count of each lane). The machine was
-busier for them than for the others (a load average of 12 to 37 against 3
+busier for them than for the others (a load average of 7 to 37 against 3
 to 14), which accounts for most of their longer wall times. The other units
 ran on the release RTL, and their RTL has not changed since.
 
