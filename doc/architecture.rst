@@ -252,7 +252,11 @@ ex_far_last holds the last counts of the same STATUS, 13 bits per far lane ID
 ex_local_locked and ex_local_healthy are our RX masks indexed by the far TX
 lane ID received in each lane field, for our outgoing STATUS. ex_local_last
 gives the last good count of each far lane ID in the same layout, and goes
-out in every STATUS beside the masks.
+out in every STATUS beside the masks. Unlike the masks it is not driven from
+a register. It leaves gfl_rx_health through the lane-by-ID mux from the
+lane ID and last count flops, so that it changes in the same cycle as
+ex_local_locked. That path has 1187 ps of setup slack at WC in the unit's
+layout, and gfl_spray_ctrl samples it only into its STATUS field register.
 
 NAK requests (gfl_rx_extract to gfl_spray)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

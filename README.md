@@ -176,10 +176,13 @@ gfl_rx_extract are timed without the register to register and port to port
 searches, because those searches did not finish on them in 20 minutes
 (SYN_STA_UNFILTERED in syn/synth.mk). The gfl_rs_dec row includes the
 asynchronous reset of the syndrome register, which adds 227 cells to the whole
-decoder. gfl_fec_enc and gfl_align have the same figures as before, because
-their RTL has not changed. gfl_replay and gfl_reseq were later split into
+decoder. gfl_fec_enc and gfl_align kept the figures of the run before, whose
+RTL they then still had. gfl_replay and gfl_reseq were later split into
 sub-blocks without a change of logic and have not been synthesized whole
-since.
+since. The release of restarted lanes by last good counts later changed
+gfl_fec_enc, gfl_align, gfl_rx_health, gfl_rx_check, gfl_spray_ctrl and
+gfl_spray_dispatch, and make synth-full has not been run on that RTL. The
+layouts of gfl_align and gfl_rx_health are on it (Layout).
 
 Every unit meets the clock. The sprayer is the tightest unit at 811.8 ps. Its
 worst path crosses 29 cells from the offered replay flit (rb_rp_flit) to the
@@ -433,4 +436,5 @@ checked which delays those arcs get at BC.
 - top_status_epoch_edge shows the STATUS number rule at the epoch change only at B's RX port. It lines a STATUS up with the INIT that changes B's stored peer epoch, both in slot 0 of codewords whose last beats are pinned, and takes the two flits to be taken after the same delay, which the ports cannot show. With the pinned beats held 60 cycles the delay from the port to B's LINK_STATUS varied from 18 to 28 cycles between rounds, because a spoiled codeword could still be in a pinned lane's decoder, and the rounds at 2 and 3 cycles disagreed with the rule. Held 150 cycles, the delay was 18 cycles in all nine rounds on seed 1, the test checks that it does not vary, and every round follows the rule (old epoch and kept number at 0 and 1 cycles, new epoch and no kept number at 2 and 3).
 - Goodput with errors at the 1 us loop has little margin. Seed 1 of top_goodput gives 98.10% from A to B, about 0.5 point below what its replays and NAKs account for, and that gap has not been explained. Recovering a loss takes about two loops plus 60 cycles on the lanes (doc/test_plan.rst, Goodput, complete loop), and a full window of 1,024 flits lasts about 950 cycles, so the window starts to hold the TX once the complete loop under errors passes about 420 cycles. With the lane delay forced to 97 cycles, which gives a complete loop of 467 cycles under these errors, goodput with errors was 96.7% (A to B) and 95.9% (B to A) on seed 1. That run is not a committed test. The recovery path has not been shortened.
 - The aligner's cover probe in the testbench sorts lock losses by cause from every decoder verdict, including the stale verdicts of codewords passed before a loss, which the aligner itself ignores. Only coverage sampling is affected.
+- ex_local_last, the last good counts of gfl_rx_health by far lane ID, is the one unit output between the units that is not driven from a register. It leaves through the lane-by-ID mux so that it changes with the locked mask (doc/architecture.rst, Unit interfaces). Its path is the worst setup path of the unit's layout (1187.0 ps WC, make pnr-gfl_rx_health), and the top-level timing of make synth-full has not been run on it.
 - A restarted TX lane is released by a STATUS whose last count for it names a codeword of the restarted stream (doc/interface.rst, Restarted lanes). A count of the old stream falls in the accepted range only when the STATUS that carries it is taken 4096 or more codewords of the lane after that codeword was sent. That needs a far RX lane that receives no beat for that long (over 139,000 cycles at PAM4) while a NOBEAT_TIMEOUT above that keeps it locked, and the lane would then be released early and the flits placed on it lost and replayed. No test reaches that case. When the far RX keeps lock through the restart, or its first correctable codeword after a relock has an all-zero lane field (lane 0, five NULL slots, count 0), which the last count leaves out, the lane waits for the next periodic STATUS, up to STATUS_PERIOD cycles (top_restart_kept_lock shows the first case, the second has no test). The restart tests run with one TX lane or all eight enabled on the eight-lane testbench, because tb_top fixes eight lanes, so no build with NUM_LANES 1 has been run.
