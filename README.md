@@ -176,8 +176,8 @@ gfl_rx_extract are timed without the register to register and port to port
 searches, because those searches did not finish on them in 20 minutes
 (SYN_STA_UNFILTERED in syn/synth.mk). The gfl_rs_dec row includes the
 asynchronous reset of the syndrome register, which adds 227 cells to the whole
-decoder. gfl_fec_enc and gfl_align kept the figures of the run before, whose
-RTL they then still had. gfl_replay and gfl_reseq were later split into
+decoder. The gfl_fec_enc and gfl_align rows come from the run before, on the
+RTL they had then. gfl_replay and gfl_reseq were later split into
 sub-blocks without a change of logic and have not been synthesized whole
 since. The release of restarted lanes by last good counts later changed
 gfl_fec_enc, gfl_align, gfl_rx_health, gfl_rx_check, gfl_spray_ctrl and
