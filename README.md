@@ -113,9 +113,9 @@ test, Verilator 5.052), except where the row says otherwise.
 | goodput after B's driver removes A's degraded lane 6 on the health interrupt, against the seven remaining PAM4 lanes, over 6,000 cycles from 3,000 cycles after A's FAR_LANES shows the lane unlocked, no errors in that window (seed 1, outside a .ci/run) | within 2% | 99.89% (A to B), against 99.78% on eight lanes before the lane degraded | make test (top_health_remove_on_irq) |
 | decoder, last beat in to first beat out, clean codeword | none | 3 cycles | make test (rs_dec_order) |
 | decoder, the same for a codeword that needs correction | none | 74 cycles | make test (rs_dec_order) |
-| tests | all pass | 130 passed, 0 failed, no known failure | make test (in .ci/run) |
-| .ci/run on a clean clone, 8 cores, empty HOME | half an hour and under 150 CPU-minutes | 13 minutes 5 s wall, 45.7 CPU-minutes user and 1.4 system, beside one layout run: 130 tests passed, no known failure, mutants 35 killed and 3 waived, formal 8 of 8, coverage passed (lines 1163 of 1163, branches 576 of 582, cover points 339 of 339) | .ci/run |
-| the same on two cores (taskset -c 0,1, so JOBS=2), clean clone, empty HOME | well under 120 minutes | 21 minutes 42 s wall, 40.5 CPU-minutes user and 1.3 system, beside one layout run on the other cores: 130 tests passed, no known failure, mutants 35 killed and 3 waived, formal 8 of 8, coverage passed. The two-core run of the release RTL took 1 hour 28 minutes beside layout runs, a synthesis run and testbench builds, which raised the CPU time of the top-level tests about threefold (Known issues) | .ci/run under taskset -c 0,1 |
+| tests | all pass | 143 passed, 0 failed, no known failure | make test (in .ci/run) |
+| .ci/run on a clean clone, 8 cores, empty HOME | half an hour and under 150 CPU-minutes | 26 minutes 6 s wall, 126.3 CPU-minutes user and 2.3 system, with no other work on the machine: 143 tests passed, no known failure, mutants 40 killed, 3 waived and 3 known survivors, formal 8 of 8, coverage passed (lines 1183 of 1183, branches 582 of 588, cover points 339 of 339). The 13 restart tests added with the release by last good counts take 15.8 CPU-minutes of it, and the five of them that cut codeword 4095 (top_restart_kept_tx_en_one_lane, _rst_one_lane, _tx_en_all_lanes, _rst_all_lanes and _late_cut) 11.9, because each first runs a lane to that codeword | .ci/run |
+| the same on two cores (taskset -c 0,1, so JOBS=2), clean clone, empty HOME | well under 120 minutes | not yet measured on the present test list. The last two-core run, on the test list before the restart tests of the last good counts (130 tests), took 21 minutes 42 s wall and 40.5 CPU-minutes user beside one layout run on the other cores | .ci/run under taskset -c 0,1 |
 | CPU time of top_traffic_pam4x8 (10,507 cycles), coverage build, seed 1, in one make test run with 2 jobs on a machine at a load of about 10 | reported only | 4.1 s, against 26.4 s before the simulation changes | make test JOBS=2 (top_traffic_pam4x8) |
 | CPU time of top_goodput (about 221,000 cycles), coverage build, the same run | reported only | 84 s, against 1,686 s of wall time in the CI run before the simulation changes, with the same goodput figures | make test JOBS=2 (top_goodput) |
 | CPU time of top_goodput_rt1, top_goodput_rt2, top_goodput_mix and top_latency, coverage build, the same run | reported only | 58 s, 65 s, 30 s and 32 s | make test JOBS=2 (top_goodput_rt1, top_goodput_rt2, top_goodput_mix, top_latency) |
