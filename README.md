@@ -126,7 +126,7 @@ test, Verilator 5.052), except where the row says otherwise.
 | cover points and bins of the test plan | all hit | 339 of 339 | make coverage |
 | formal proofs | all pass | 8 of 8 pass, 7 unbounded (link_ctrl and spray_lane by pdr, reseq_window and reseq_data by k-induction at k=10, spray_ingress, replay and replay_nak at k=4) and rs_dec bounded at depth 28, which spans one 5-beat codeword in, its latency bound of 19 cycles and its 5 beats out with the queue full behind it (doc/test_plan.rst, What is not proven), 168 s of proof time in the .ci/run above | make formal |
 | mutants of the FEC units | all killed or waived | 9 killed, 1 waived (M13, by reasoning) | make mutants JOBS=2 |
-| mutants of the units tested at the top level, one schema build | all killed or waived | 26 killed, each by its table test alone (M21 by top_nak_period_start, M38 on seed 1 only by top_status_order, since replaced by top_status_upper_half, doc/test_plan.rst, Choice of tests), 2 proved equivalent by eqy (M26, M32), no survivor | make mutants JOBS=2 |
+| mutants of the units tested at the top level, one schema build | all killed or waived | 29 killed in the .ci/run above, each by its table test alone (M21 by top_nak_period_start, M38 on seed 1 only by top_status_order, since replaced by top_status_upper_half, doc/test_plan.rst, Choice of tests), 2 waived (M26 proved equivalent by eqy, M32 proved before the last change of gfl_spray_ctrl), 3 known survivors of the release window (M44, M46, M47, Known issues) | make mutants |
 | make mutants from an empty build folder, 2 jobs, on a machine at a load of about 12 | reported only | 8 min 57 s wall and 11.5 CPU-minutes, 35 killed and 3 waived. The schema build took 489 s of it, and the schema runs 47 s of wall time and 43 CPU-s | make mutants JOBS=2 |
 | top_traffic_pam4x8 (seed 1, 10,507 cycles) with gfl_link_ctrl, gfl_regs, gfl_align, gfl_rs_syndrome and gfl_rs_roots as synthesized netlists in both gfl_top, outside a .ci/run | pass, log as on RTL | pass, log the same as the RTL run apart from timing lines, 28 s run | make gls-top |
 | the same with gfl_rs_ribm, gfl_rs_forney and gfl_rx_extract added as netlists | pass, log as on RTL | not run, the libraries built but the testbench not, for lack of free memory (Known issues) | make gls-top |
