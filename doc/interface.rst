@@ -527,11 +527,10 @@ the far RX decodes the new stream would be lost. Neither a loss of lock nor a
 report of one can be relied on. When the PHY takes few beats during a short
 stop, the far RX can find the restarted stream's marker where it expects the
 old one and keep lock into the restarted stream. A STATUS is sent once and
-can be lost in one uncorrectable
-codeword, at an RX lane of ours in reset or hunting, or for want of a running
-TX lane when the far end has stopped all of its own. A restarted lane is
-therefore held until a STATUS names a codeword that the far RX decoded from
-the restarted stream.
+can be lost in one uncorrectable codeword, at an RX lane of ours in reset or
+hunting, or for want of a running TX lane when the far end has stopped all of
+its own. A restarted lane is therefore held until a STATUS names a codeword
+that the far RX decoded from the restarted stream.
 
 The codeword count of a TX lane runs on across a stop, whether LANE_TX_EN or
 LANE_RST stopped it, and only rst_n sets it to 0. The first codeword after a
