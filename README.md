@@ -115,7 +115,7 @@ test, Verilator 5.052), except where the row says otherwise.
 | decoder, the same for a codeword that needs correction | none | 74 cycles | make test (rs_dec_order) |
 | tests | all pass | 143 passed, 0 failed, no known failure | make test (in .ci/run) |
 | .ci/run on a clean clone, 8 cores, empty HOME | half an hour and under 150 CPU-minutes | 26 minutes 6 s wall, 126.3 CPU-minutes user and 2.3 system, with no other work on the machine: 143 tests passed, no known failure, mutants 40 killed, 3 waived and 3 known survivors, formal 8 of 8, coverage passed (lines 1183 of 1183, branches 582 of 588, cover points 339 of 339). The 13 restart tests added with the release by last good counts take 15.8 CPU-minutes of it, and the five of them that cut codeword 4095 (top_restart_kept_tx_en_one_lane, _rst_one_lane, _tx_en_all_lanes, _rst_all_lanes and _late_cut) 11.9, because each first runs a lane to that codeword | .ci/run |
-| the same on two cores (taskset -c 0,1, so JOBS=2), clean clone, empty HOME | well under 120 minutes | not yet measured on the present test list. The last two-core run, on the test list before the restart tests of the last good counts (130 tests), took 21 minutes 42 s wall and 40.5 CPU-minutes user beside one layout run on the other cores | .ci/run under taskset -c 0,1 |
+| the same on two cores (taskset -c 0,1, so JOBS=2), clean clone, empty HOME | well under 120 minutes | 51 minutes 52 s wall, 97.2 CPU-minutes user and 2.0 system, with no other work on the machine: 143 tests passed, no known failure, mutants 40 killed, 3 waived and 3 known survivors, formal 8 of 8, coverage passed with the same figures as on eight cores | .ci/run under taskset -c 0,1 |
 | CPU time of top_traffic_pam4x8 (10,507 cycles), coverage build, seed 1, in one make test run with 2 jobs on a machine at a load of about 10 | reported only | 4.1 s, against 26.4 s before the simulation changes | make test JOBS=2 (top_traffic_pam4x8) |
 | CPU time of top_goodput (about 221,000 cycles), coverage build, the same run | reported only | 84 s, against 1,686 s of wall time in the CI run before the simulation changes, with the same goodput figures | make test JOBS=2 (top_goodput) |
 | CPU time of top_goodput_rt1, top_goodput_rt2, top_goodput_mix and top_latency, coverage build, the same run | reported only | 58 s, 65 s, 30 s and 32 s | make test JOBS=2 (top_goodput_rt1, top_goodput_rt2, top_goodput_mix, top_latency) |
